@@ -1,0 +1,63 @@
+# kite-guard build: lint, elaboration and simulation tests.
+# Test fragments (tests/unit/*/test.mk, tests/top/test.mk) add their builds and runs.
+
+SHELL := /bin/bash
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+VERIBLE_FORMAT ?= verible-verilog-format
+JOBS ?= $(shell nproc)
+BUILD ?= build
+
+RTL_SRCS := $(shell cat rtl/kite_guard.f)
+SVA_SRCS := $(shell cat rtl/sva/kg_sva.f)
+HDL_FORMATTED := rtl/kg_defs.vh $(RTL_SRCS) $(SVA_SRCS)
+
+# Simulation builds: checkers on, random initial state wherever the test asks
+# for it at run time (+verilator+rand+reset+2).
+VL_SIM_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
+	-Wno-fatal -Irtl -CFLAGS "-O1 -std=c++17" --Mdir
+
+UNIT_TESTS :=
+TOP_TESTS :=
+
+.PHONY: all lint lint-verilator lint-slang lint-format elab test test-unit test-top clean
+all: lint test elab
+
+# $(1) unit name; uses $(1)_SRCS and $(1)_CPP from the unit's fragment.
+define UNIT_RULES
+$(BUILD)/unit/$(1)/V$(1): $$($(1)_SRCS) $$($(1)_CPP) rtl/kg_defs.vh
+	$(VERILATOR) $(VL_SIM_FLAGS) $(BUILD)/unit/$(1) --top-module $(1) -o V$(1) \
+		$$($(1)_VFLAGS) $$($(1)_SRCS) $$($(1)_CPP)
+.PHONY: test-$(1)
+test-$(1): $(BUILD)/unit/$(1)/V$(1)
+	$(BUILD)/unit/$(1)/V$(1) $$($(1)_ARGS)
+endef
+
+include $(wildcard tests/unit/*/test.mk)
+include $(wildcard tests/top/test.mk)
+
+$(foreach unit,$(UNIT_TESTS),$(eval $(call UNIT_RULES,$(unit))))
+
+test-unit: $(addprefix test-,$(UNIT_TESTS))
+test: test-unit test-top
+
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall -Irtl --top-module kite_guard $(RTL_SRCS)
+	$(VERILATOR) --lint-only -Wall --assert -Irtl --top-module kite_guard $(RTL_SRCS) $(SVA_SRCS)
+
+lint-slang:
+	$(SLANG) -q -Irtl --top kite_guard $(RTL_SRCS)
+	$(SLANG) -q -Irtl --top kite_guard $(RTL_SRCS) $(SVA_SRCS)
+
+lint-format:
+	$(VERIBLE_FORMAT) --verify $(HDL_FORMATTED)
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c scripts/elab.tcl
+
+clean:
+	rm -rf $(BUILD)
