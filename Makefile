@@ -19,15 +19,17 @@ VL_SIM_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-ini
 	-Wno-fatal -Irtl -CFLAGS "-O1 -std=c++17" --Mdir
 
 UNIT_TESTS :=
-TOP_TESTS :=
+EXTRA_TESTS :=
 
 .PHONY: all lint lint-verilator lint-slang lint-format elab test test-unit test-top clean
 all: lint test elab
 
-# $(1) unit name; uses $(1)_SRCS and $(1)_CPP from the unit's fragment.
+# $(1) test name; uses $(1)_SRCS, $(1)_CPP, and optionally $(1)_TOP (top module,
+# default the test name, so one unit can have several parameter variants),
+# $(1)_VFLAGS (e.g. -G overrides) and $(1)_ARGS from the unit's fragment.
 define UNIT_RULES
 $(BUILD)/unit/$(1)/V$(1): $$($(1)_SRCS) $$($(1)_CPP) rtl/kg_defs.vh
-	$(VERILATOR) $(VL_SIM_FLAGS) $(BUILD)/unit/$(1) --top-module $(1) -o V$(1) \
+	$(VERILATOR) $(VL_SIM_FLAGS) $(BUILD)/unit/$(1) --top-module $$(or $$($(1)_TOP),$(1)) -o V$(1) \
 		$$($(1)_VFLAGS) $$($(1)_SRCS) $$($(1)_CPP)
 .PHONY: test-$(1)
 test-$(1): $(BUILD)/unit/$(1)/V$(1)
@@ -35,12 +37,13 @@ test-$(1): $(BUILD)/unit/$(1)/V$(1)
 endef
 
 include $(wildcard tests/unit/*/test.mk)
+include $(wildcard tests/model/test.mk)
 include $(wildcard tests/top/test.mk)
 
 $(foreach unit,$(UNIT_TESTS),$(eval $(call UNIT_RULES,$(unit))))
 
 test-unit: $(addprefix test-,$(UNIT_TESTS))
-test: test-unit test-top
+test: test-unit $(EXTRA_TESTS) test-top
 
 lint: lint-verilator lint-slang lint-format
 
