@@ -20,8 +20,11 @@ VL_SIM_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-ini
 
 UNIT_TESTS :=
 EXTRA_TESTS :=
+# Targets of tests that fail and are listed in KNOWN_ISSUES.md: run and
+# reported by `make test`, never failing it.
+KNOWN_ISSUE_TARGETS :=
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test test-unit test-top clean
+.PHONY: all lint lint-verilator lint-slang lint-format elab test test-unit test-top test-known pnr clean
 all: lint test elab
 
 # $(1) test name; uses $(1)_SRCS, $(1)_CPP, and optionally $(1)_TOP (top module,
@@ -43,7 +46,16 @@ include $(wildcard tests/top/test.mk)
 $(foreach unit,$(UNIT_TESTS),$(eval $(call UNIT_RULES,$(unit))))
 
 test-unit: $(addprefix test-,$(UNIT_TESTS))
-test: test-unit $(EXTRA_TESTS) test-top
+test: test-unit $(EXTRA_TESTS) test-top test-known
+
+test-known:
+	@for target in $(KNOWN_ISSUE_TARGETS); do \
+		if $(MAKE) --no-print-directory $$target; then \
+			echo "known issue $$target: passes now"; \
+		else \
+			echo "known issue $$target: still fails (KNOWN_ISSUES.md)"; \
+		fi; \
+	done
 
 lint: lint-verilator lint-slang lint-format
 
@@ -61,6 +73,13 @@ lint-format:
 elab:
 	@mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c scripts/elab.tcl
+
+# Layout with the OpenROAD flow; a release step, not part of CI.
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(BUILD)/pnr
+	$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/config.mk \
+		KG_ROOT=$(CURDIR) WORK_HOME=$(CURDIR)/$(BUILD)/pnr NUM_CORES=$(JOBS)
 
 clean:
 	rm -rf $(BUILD)
