@@ -67,8 +67,11 @@ lint-slang:
 	$(SLANG) -q -Irtl --top kite_guard $(RTL_SRCS)
 	$(SLANG) -q -Irtl --top kite_guard $(RTL_SRCS) $(SVA_SRCS)
 
+# Verible checks one file per call in --verify mode.
 lint-format:
-	$(VERIBLE_FORMAT) --verify $(HDL_FORMATTED)
+	@status=0; for file in $(HDL_FORMATTED); do \
+		$(VERIBLE_FORMAT) --verify $$file || { echo "lint-format: $$file needs formatting"; status=1; }; \
+	done; exit $$status
 
 elab:
 	@mkdir -p $(BUILD)/elab

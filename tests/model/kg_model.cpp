@@ -1,0 +1,580 @@
+// Cycle-accurate reference model of kite_guard, written from the kite-guard specification.
+// comb() evaluates every unit's combinational logic from the registered state and this
+// cycle's inputs; eval() returns its outputs and step() applies the edge that ends the cycle.
+#include "kg_model.h"
+
+#include <algorithm>
+#include <array>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+namespace {
+
+// Fault codes, response codes, windows and register offsets, as in the specification.
+constexpr uint8_t kFaultNone = 0;
+constexpr uint8_t kFaultProtocol = 1;
+constexpr uint8_t kFaultIllegalBe = 2;
+constexpr uint8_t kFaultAlias = 3;
+constexpr uint8_t kFaultProtected = 4;
+constexpr uint8_t kFaultTimeout = 5;
+
+constexpr uint8_t kRespOkay = 0;
+constexpr uint8_t kRespDecode = 1;
+constexpr uint8_t kRespBlocked = 2;
+constexpr uint8_t kRespTimeout = 3;
+
+constexpr uint32_t kWindowRam = 0;
+constexpr uint32_t kWindowRegs = 7;
+
+constexpr uint8_t kRegId = 0x00;
+constexpr uint8_t kRegConfig0 = 0x01;
+constexpr uint8_t kRegConfig1 = 0x02;
+constexpr uint8_t kRegProtect = 0x03;
+constexpr uint8_t kRegFaultStatus = 0x04;
+constexpr uint8_t kRegFaultInfo = 0x05;
+constexpr uint8_t kRegFaultAddr = 0x06;
+constexpr uint8_t kRegFaultTime = 0x07;
+constexpr uint8_t kRegFaultCount = 0x08;
+constexpr uint8_t kRegMaxWait = 0x09;
+constexpr uint8_t kRegFaultMask = 0x0A;
+constexpr uint8_t kRegTraceCtrl = 0x0B;
+constexpr uint8_t kRegCycle = 0x0C;
+constexpr uint8_t kRegTraceBase = 0x80;
+
+constexpr uint32_t kIdValue = 0x4B470001u;
+constexpr uint8_t kFaultMaskReset = 0x3E;
+constexpr uint8_t kFaultMaskBits = 0x3E;  // FAULT_MASK and sticky status use bits 5:1
+constexpr uint32_t kTraceCtrlRearm = 1u << 0;
+constexpr uint32_t kTraceCtrlFreeze = 1u << 1;
+constexpr uint32_t kWaitMax = 511;
+constexpr uint32_t kFaultCountMax = 65535;
+constexpr uint8_t kEnablesFull = 0xF;
+
+// Legal enables: read, the four single bytes, the two aligned halves, the full word.
+bool enables_legal(uint8_t we) {
+    switch (we) {
+        case 0x0: case 0x1: case 0x2: case 0x4: case 0x8: case 0x3: case 0xC: case 0xF:
+            return true;
+        default:
+            return false;
+    }
+}
+
+// Bring-up slot kinds (Bring-up request decision table).
+enum class SlotKind : uint8_t { Local, Register, Memory };
+
+struct FaultEvent {
+    bool valid = false;
+    uint8_t code = kFaultNone;
+    bool owner_dbg = false;
+    uint32_t addr = 0;
+    uint8_t we = 0;
+};
+
+// Transaction record fields (Internal buses).
+struct Record {
+    uint32_t addr = 0;
+    bool timed_out = false;
+    bool owner_dbg = false;
+    uint32_t wdata = 0;
+    uint8_t we = 0;
+    uint8_t code = kFaultNone;
+    uint32_t wait = 0;
+    uint32_t timestamp = 0;
+
+    std::array<uint32_t, 3> words() const {
+        return {addr | (uint32_t(timed_out) << 30) | (uint32_t(owner_dbg) << 31), wdata,
+                uint32_t(we & 0xF) | (uint32_t(code & 0x7) << 4) | ((wait & 0x1FF) << 7) |
+                    ((timestamp & 0xFFFF) << 16)};
+    }
+};
+
+struct Classify {
+    bool in_ram = false;
+    bool in_regs = false;
+    uint8_t code = kFaultNone;
+    uint8_t we_safe = 0;
+};
+
+// Everything combinational in one cycle, shared by eval() and step().
+struct Comb {
+    // kg_req_check
+    bool creq_valid = false;
+    uint32_t creq_addr = 0;
+    uint8_t creq_we = 0;
+    uint8_t creq_we_orig = 0;
+    uint32_t creq_wdata = 0;
+    uint8_t creq_code = kFaultNone;
+    bool creq_first = false;
+    bool creq_hold_break = false;
+    // kg_watchdog
+    bool abort_now = false;
+    uint32_t wait_count = 0;
+    // kg_arbiter
+    bool owner_dbg = false;
+    bool dreq_valid = false;
+    bool core_grant = false;
+    bool dbg_done = false;
+    bool rec_valid = false;
+    Record rec;
+    // kg_dbg_port
+    bool accept = false;
+    SlotKind accept_kind = SlotKind::Local;
+    uint8_t accept_resp = kRespOkay;
+    uint8_t accept_code = kFaultNone;
+    bool resp_valid_next = false;
+    uint32_t resp_rdata_next = 0;
+    uint8_t resp_code_next = kRespOkay;
+    // kg_regs
+    bool reg_valid = false;
+    bool reg_write = false;
+    uint8_t reg_offset = 0;
+    uint32_t reg_rdata = 0;
+    bool reg_decode_err = false;
+    bool trace_rearm = false;
+    bool trace_freeze = false;
+    FaultEvent fev_a;
+    FaultEvent fev_b;
+
+    KgOutputs out;
+};
+
+}  // namespace
+
+class KgModelImpl {
+public:
+    explicit KgModelImpl(const KgParams& params);
+    Comb comb(const KgInputs& raw) const;
+    void step(const KgInputs& raw);
+    bool idle() const;
+
+private:
+    Classify classify(uint32_t addr, uint8_t we, bool armed) const;
+    uint32_t reg_read(uint8_t offset, bool& decode_err) const;
+    uint32_t trace_read(uint32_t index, uint32_t word) const;
+    void reset();
+
+    KgParams params_;
+    uint32_t addr_mask_;
+    uint32_t ram_words_w_;
+    uint32_t count_mask_;
+
+    // kg_sync2 and the protection-armed latch
+    bool sync_meta_reg_ = false;
+    bool sync_out_reg_ = false;
+    bool protect_armed_reg_ = false;
+    // free-running cycle counter
+    uint32_t cycle_count_reg_ = 0;
+
+    // kg_req_check: last paused request and the drop-pending flag
+    bool chk_paused_reg_ = false;
+    uint32_t chk_held_addr_reg_ = 0;
+    uint8_t chk_held_we_reg_ = 0;
+    uint8_t chk_held_code_reg_ = kFaultNone;
+    bool chk_drop_pending_reg_ = false;
+
+    // kg_arbiter: lock, previous owner, data phases
+    bool arb_lock_reg_ = false;
+    bool arb_prev_owner_dbg_reg_ = false;
+    bool arb_core_dphase_reg_ = false;
+    bool arb_dbg_dphase_reg_ = false;
+    bool arb_dbg_dphase_abort_reg_ = false;
+    bool arb_dbg_dphase_write_reg_ = false;
+
+    // kg_watchdog
+    uint32_t wd_count_reg_ = 0;
+
+    // kg_dbg_port: one request slot and one response
+    bool slot_valid_reg_ = false;
+    SlotKind slot_kind_reg_ = SlotKind::Local;
+    uint8_t slot_resp_reg_ = kRespOkay;
+    uint8_t slot_code_reg_ = kFaultNone;
+    uint32_t slot_addr_reg_ = 0;
+    uint8_t slot_we_reg_ = 0;
+    uint32_t slot_wdata_reg_ = 0;
+    bool resp_valid_reg_ = false;
+    uint32_t resp_rdata_reg_ = 0;
+    uint8_t resp_code_reg_ = kRespOkay;
+
+    // kg_regs: fault logger and control registers
+    bool fault_reg_ = false;
+    uint8_t first_code_reg_ = kFaultNone;
+    bool first_owner_reg_ = false;
+    uint32_t first_addr_reg_ = 0;
+    uint8_t first_we_reg_ = 0;
+    uint32_t first_time_reg_ = 0;
+    uint8_t sticky_reg_ = 0;
+    uint32_t fault_count_reg_ = 0;
+    uint32_t max_wait_reg_ = 0;
+    uint8_t fault_mask_reg_ = kFaultMaskReset;
+
+    // kg_trace
+    uint32_t trace_ptr_reg_ = 0;
+    uint32_t trace_count_reg_ = 0;
+    bool trace_frozen_reg_ = false;
+    std::vector<std::array<uint32_t, 3>> trace_store_;
+};
+
+KgModelImpl::KgModelImpl(const KgParams& params) : params_(params) {
+    auto bad = [](const std::string& rule) {
+        throw std::invalid_argument("kite_guard_" + rule + "_out_of_range");
+    };
+    if (params.addr_w < 12 || params.addr_w > 30) bad("ADDR_W");
+    if (params.ram_bytes_log2 < 4 || params.ram_bytes_log2 > params.addr_w - 2)
+        bad("RAM_BYTES_LOG2");
+    if (params.timeout < 2 || params.timeout > 511) bad("TIMEOUT");
+    const int depth = params.trace_depth;
+    if (depth != 2 && depth != 4 && depth != 8 && depth != 16 && depth != 32) bad("TRACE_DEPTH");
+    ram_words_w_ = uint32_t(params.ram_bytes_log2 - 2);
+    if (params.protect_top > (1u << ram_words_w_)) bad("PROTECT_TOP");
+    addr_mask_ = (1u << params.addr_w) - 1u;
+    uint32_t count_w = 0;
+    while ((1u << count_w) < uint32_t(params.timeout) + 1u) ++count_w;  // $clog2(TIMEOUT+1)
+    count_mask_ = (1u << count_w) - 1u;
+    trace_store_.assign(size_t(depth), {0, 0, 0});
+}
+
+// Request checks: kg_req_classify.
+Classify KgModelImpl::classify(uint32_t addr, uint8_t we, bool armed) const {
+    Classify cls;
+    const uint32_t aw = uint32_t(params_.addr_w);
+    const uint32_t window = (addr >> (aw - 3)) & 0x7u;
+    const uint32_t alias_w = aw - 3 - ram_words_w_;
+    const uint32_t alias_field = (addr >> ram_words_w_) & ((1u << alias_w) - 1u);
+    const uint32_t word_index = addr & ((1u << ram_words_w_) - 1u);
+    cls.in_ram = window == kWindowRam;
+    cls.in_regs = window == kWindowRegs;
+    const bool alias = cls.in_ram && alias_field != 0;
+    const bool protected_hit = cls.in_ram && we != 0 && armed && word_index < params_.protect_top;
+    if (!enables_legal(we))
+        cls.code = kFaultIllegalBe;
+    else if (alias)
+        cls.code = kFaultAlias;
+    else if (protected_hit)
+        cls.code = kFaultProtected;
+    else
+        cls.code = kFaultNone;
+    cls.we_safe = cls.code == kFaultNone ? we : 0;
+    return cls;
+}
+
+// Trace read-out: entry index 0 is the oldest; an index not below the count reads zero.
+uint32_t KgModelImpl::trace_read(uint32_t index, uint32_t word) const {
+    const uint32_t depth = uint32_t(params_.trace_depth);
+    if (index >= trace_count_reg_ || word > 2) return 0;
+    const uint32_t slot = (trace_ptr_reg_ + depth - trace_count_reg_ + index) % depth;
+    return trace_store_[slot][word];
+}
+
+// Register window (kg_regs), read side of the access of this cycle.
+uint32_t KgModelImpl::reg_read(uint8_t offset, bool& decode_err) const {
+    decode_err = false;
+    switch (offset) {
+        case kRegId: return kIdValue;
+        case kRegConfig0:
+            return uint32_t(params_.addr_w) | (uint32_t(params_.ram_bytes_log2) << 8) |
+                   (uint32_t(params_.trace_depth) << 16);
+        case kRegConfig1: return uint32_t(params_.timeout);
+        case kRegProtect:
+            return (params_.protect_top & 0x7FFFFFFFu) | (uint32_t(protect_armed_reg_) << 31);
+        case kRegFaultStatus: return uint32_t(fault_reg_) | (sticky_reg_ & kFaultMaskBits);
+        case kRegFaultInfo:
+            return fault_reg_ ? (uint32_t(first_code_reg_) | (uint32_t(first_owner_reg_) << 3) |
+                                 (uint32_t(first_we_reg_) << 4))
+                              : 0;
+        case kRegFaultAddr: return fault_reg_ ? first_addr_reg_ : 0;
+        case kRegFaultTime: return fault_reg_ ? first_time_reg_ : 0;
+        case kRegFaultCount: return fault_count_reg_;
+        case kRegMaxWait: return max_wait_reg_;
+        case kRegFaultMask: return fault_mask_reg_ & kFaultMaskBits;
+        case kRegTraceCtrl: return uint32_t(trace_frozen_reg_) | (trace_count_reg_ << 8);
+        case kRegCycle: return cycle_count_reg_;
+        default: break;
+    }
+    if (offset >= kRegTraceBase) {
+        const uint32_t rel = uint32_t(offset - kRegTraceBase);
+        if ((rel >> 2) < uint32_t(params_.trace_depth)) return trace_read(rel >> 2, rel & 3u);
+    }
+    decode_err = true;
+    return 0;
+}
+
+Comb KgModelImpl::comb(const KgInputs& raw) const {
+    Comb c;
+    const uint32_t aw = uint32_t(params_.addr_w);
+    const uint32_t core_addr = raw.core_addr & addr_mask_;
+    const uint8_t core_we = raw.core_we & 0xF;
+    const uint32_t dbg_addr = raw.dbg_addr & addr_mask_;
+    const uint8_t dbg_we = raw.dbg_we & 0xF;
+
+    // Hold rule and once-per-request (kg_req_check).
+    const Classify core_cls = classify(core_addr, core_we, protect_armed_reg_);
+    const bool continuation = chk_paused_reg_ && raw.core_req && core_addr == chk_held_addr_reg_ &&
+                              core_we == chk_held_we_reg_;
+    c.creq_hold_break = chk_paused_reg_ && !continuation;
+    c.creq_first = raw.core_req && !continuation;
+    if (continuation)
+        c.creq_code = chk_held_code_reg_;
+    else if (c.creq_hold_break || chk_drop_pending_reg_)
+        c.creq_code = kFaultProtocol;
+    else
+        c.creq_code = core_cls.code;
+    c.creq_valid = raw.core_req;
+    c.creq_addr = core_addr;
+    c.creq_we_orig = core_we;
+    c.creq_we = c.creq_code == kFaultNone ? core_we : 0;
+    c.creq_wdata = raw.core_wdata;
+
+    // Watchdog and abort: abort_now from the registered count alone.
+    c.abort_now = wd_count_reg_ >= uint32_t(params_.timeout);
+    c.wait_count = std::min(wd_count_reg_, kWaitMax);
+
+    // Arbiter: lock, then choice.
+    c.dreq_valid = slot_valid_reg_ && slot_kind_reg_ == SlotKind::Memory;
+    if (arb_lock_reg_)
+        c.owner_dbg = arb_prev_owner_dbg_reg_;
+    else if (c.dreq_valid && c.creq_valid)
+        c.owner_dbg = !arb_prev_owner_dbg_reg_;
+    else
+        c.owner_dbg = c.dreq_valid;
+    const bool owner_req = c.owner_dbg ? c.dreq_valid : c.creq_valid;
+    KgOutputs& out = c.out;
+    out.mem_req = owner_req && !c.abort_now;
+    out.mem_addr = c.owner_dbg ? slot_addr_reg_ : c.creq_addr;
+    out.mem_wdata = c.owner_dbg ? slot_wdata_reg_ : c.creq_wdata;
+    out.mem_we = out.mem_req ? (c.owner_dbg ? slot_we_reg_ : c.creq_we) : 0;
+    const bool transfer = out.mem_req && raw.mem_grant;
+    c.core_grant = !c.owner_dbg && c.creq_valid && (transfer || c.abort_now);
+    c.dbg_done = c.owner_dbg && c.dreq_valid && (transfer || c.abort_now);
+    out.core_grant = c.core_grant;
+    out.core_pause = raw.core_req && !c.core_grant;
+    out.core_rdata = arb_core_dphase_reg_ ? raw.mem_rdata : 0;
+
+    // Transaction record at completion; fev_a from a record with a non-zero code.
+    c.rec_valid = c.core_grant || c.dbg_done;
+    Record& rec = c.rec;
+    rec.addr = out.mem_addr;
+    rec.timed_out = c.abort_now;
+    rec.owner_dbg = c.owner_dbg;
+    rec.wdata = out.mem_wdata;
+    rec.we = c.owner_dbg ? slot_we_reg_ : c.creq_we_orig;
+    rec.code = c.owner_dbg ? kFaultNone : c.creq_code;
+    if (c.abort_now && rec.code == kFaultNone) rec.code = kFaultTimeout;
+    rec.wait = c.wait_count;
+    rec.timestamp = cycle_count_reg_ & 0xFFFFu;
+    c.fev_a.valid = c.rec_valid && rec.code != kFaultNone;
+    c.fev_a.code = rec.code;
+    c.fev_a.owner_dbg = rec.owner_dbg;
+    c.fev_a.addr = rec.addr;
+    c.fev_a.we = rec.we;
+
+    // Bring-up port: accept and the request decision of the accept cycle.
+    out.dbg_grant = !slot_valid_reg_ && !arb_dbg_dphase_reg_;
+    c.accept = raw.dbg_req && out.dbg_grant;
+    const uint32_t dbg_window = (dbg_addr >> (aw - 3)) & 0x7u;
+    c.accept_kind = SlotKind::Local;
+    c.accept_resp = kRespOkay;
+    c.accept_code = kFaultNone;
+    if (dbg_window == kWindowRam) {
+        const Classify dbg_cls = classify(dbg_addr, dbg_we, protect_armed_reg_);
+        c.accept_code = dbg_cls.code;
+        switch (dbg_cls.code) {
+            case kFaultIllegalBe: c.accept_resp = kRespBlocked; break;
+            case kFaultAlias: c.accept_resp = kRespDecode; break;
+            case kFaultProtected: c.accept_resp = kRespBlocked; break;
+            default: c.accept_kind = SlotKind::Memory; break;
+        }
+    } else if (dbg_window == kWindowRegs) {
+        const uint32_t middle = (dbg_addr >> 8) & ((1u << (aw - 3 - 8)) - 1u);
+        if (middle != 0)
+            c.accept_resp = kRespDecode;
+        else if (dbg_we != 0 && dbg_we != kEnablesFull)
+            c.accept_resp = kRespBlocked;
+        else
+            c.accept_kind = SlotKind::Register;
+    } else {
+        c.accept_resp = kRespDecode;
+    }
+
+    // Slot served in its first cycle: local answer, register access, refused fault event.
+    const bool serve_local = slot_valid_reg_ && slot_kind_reg_ == SlotKind::Local;
+    c.reg_valid = slot_valid_reg_ && slot_kind_reg_ == SlotKind::Register;
+    c.reg_write = c.reg_valid && slot_we_reg_ == kEnablesFull;
+    c.reg_offset = uint8_t(slot_addr_reg_ & 0xFFu);
+    c.reg_rdata = reg_read(c.reg_offset, c.reg_decode_err);
+    const bool reg_write_mapped = c.reg_write && !c.reg_decode_err;
+    c.trace_rearm = reg_write_mapped && c.reg_offset == kRegTraceCtrl &&
+                    (slot_wdata_reg_ & kTraceCtrlRearm);
+    c.trace_freeze = reg_write_mapped && c.reg_offset == kRegTraceCtrl &&
+                     (slot_wdata_reg_ & kTraceCtrlFreeze);
+    c.fev_b.valid = serve_local && slot_code_reg_ != kFaultNone;
+    c.fev_b.code = slot_code_reg_;
+    c.fev_b.owner_dbg = true;
+    c.fev_b.addr = slot_addr_reg_;
+    c.fev_b.we = slot_we_reg_;
+
+    // Response register input: slot answers in cycle 1, memory kind after its data phase.
+    if (serve_local) {
+        c.resp_valid_next = true;
+        c.resp_code_next = slot_resp_reg_;
+    } else if (c.reg_valid) {
+        c.resp_valid_next = true;
+        c.resp_code_next = c.reg_decode_err ? kRespDecode : kRespOkay;
+        c.resp_rdata_next = (!c.reg_decode_err && !c.reg_write) ? c.reg_rdata : 0;
+    } else if (arb_dbg_dphase_reg_) {
+        c.resp_valid_next = true;
+        c.resp_code_next = arb_dbg_dphase_abort_reg_ ? kRespTimeout : kRespOkay;
+        c.resp_rdata_next =
+            (!arb_dbg_dphase_abort_reg_ && !arb_dbg_dphase_write_reg_) ? raw.mem_rdata : 0;
+    }
+    out.dbg_rvalid = resp_valid_reg_;
+    out.dbg_rdata = resp_valid_reg_ ? resp_rdata_reg_ : 0;
+    out.dbg_rresp = resp_valid_reg_ ? resp_code_reg_ : 0;
+
+    out.fault = fault_reg_;
+    out.fault_code = fault_reg_ ? first_code_reg_ : 0;
+    out.trace_frozen = trace_frozen_reg_;
+    return c;
+}
+
+void KgModelImpl::reset() {
+    sync_meta_reg_ = false;
+    sync_out_reg_ = false;
+    protect_armed_reg_ = false;
+    cycle_count_reg_ = 0;
+    chk_paused_reg_ = false;
+    chk_drop_pending_reg_ = false;
+    arb_lock_reg_ = false;
+    arb_prev_owner_dbg_reg_ = false;
+    arb_core_dphase_reg_ = false;
+    arb_dbg_dphase_reg_ = false;
+    arb_dbg_dphase_abort_reg_ = false;
+    arb_dbg_dphase_write_reg_ = false;
+    wd_count_reg_ = 0;
+    slot_valid_reg_ = false;
+    resp_valid_reg_ = false;
+    fault_reg_ = false;
+    sticky_reg_ = 0;
+    fault_count_reg_ = 0;
+    max_wait_reg_ = 0;
+    fault_mask_reg_ = kFaultMaskReset;
+    trace_ptr_reg_ = 0;
+    trace_count_reg_ = 0;
+    trace_frozen_reg_ = false;
+}
+
+void KgModelImpl::step(const KgInputs& raw) {
+    if (raw.rst) {
+        reset();
+        return;
+    }
+    const Comb c = comb(raw);
+    const KgOutputs& out = c.out;
+
+    // kg_sync2 and the sticky protection latch.
+    protect_armed_reg_ = protect_armed_reg_ || sync_out_reg_;
+    sync_out_reg_ = sync_meta_reg_;
+    sync_meta_reg_ = raw.boot_done;
+
+    // kg_req_check: register the paused request; drop pending until the next request.
+    const bool paused = raw.core_req && !c.core_grant;
+    if (paused) {
+        chk_held_addr_reg_ = c.creq_addr;
+        chk_held_we_reg_ = c.creq_we_orig;
+        chk_held_code_reg_ = c.creq_code;
+    }
+    chk_paused_reg_ = paused;
+    if (raw.core_req)
+        chk_drop_pending_reg_ = false;
+    else if (c.creq_hold_break)
+        chk_drop_pending_reg_ = true;
+
+    // kg_watchdog.
+    wd_count_reg_ = (out.mem_req && !raw.mem_grant) ? ((wd_count_reg_ + 1) & count_mask_) : 0;
+
+    // kg_arbiter: lock, previous owner, data phases.
+    arb_lock_reg_ = out.mem_req && !raw.mem_grant;
+    arb_prev_owner_dbg_reg_ = c.owner_dbg;
+    arb_core_dphase_reg_ = c.core_grant && !c.abort_now;
+    arb_dbg_dphase_write_reg_ = c.dbg_done ? slot_we_reg_ != 0 : arb_dbg_dphase_write_reg_;
+    arb_dbg_dphase_abort_reg_ = c.dbg_done ? c.abort_now : arb_dbg_dphase_abort_reg_;
+    arb_dbg_dphase_reg_ = c.dbg_done;
+
+    // kg_dbg_port: slot and response.
+    if (c.accept) {
+        slot_valid_reg_ = true;
+        slot_kind_reg_ = c.accept_kind;
+        slot_resp_reg_ = c.accept_resp;
+        slot_code_reg_ = c.accept_kind == SlotKind::Local ? c.accept_code : kFaultNone;
+        slot_addr_reg_ = raw.dbg_addr & addr_mask_;
+        slot_we_reg_ = raw.dbg_we & 0xF;
+        slot_wdata_reg_ = raw.dbg_wdata;
+    } else if (slot_valid_reg_ && (slot_kind_reg_ != SlotKind::Memory || c.dbg_done)) {
+        slot_valid_reg_ = false;
+    }
+    resp_valid_reg_ = c.resp_valid_next;
+    resp_rdata_reg_ = c.resp_rdata_next;
+    resp_code_reg_ = c.resp_code_next;
+
+    // Fault logger: this cycle's writes act first, then fev_a, then fev_b.
+    // Reporting and the trace freeze use the mask as registered in this cycle.
+    const uint8_t mask_this_cycle = fault_mask_reg_;
+    if (c.reg_write && !c.reg_decode_err) {
+        const uint32_t wdata = slot_wdata_reg_;
+        switch (c.reg_offset) {
+            case kRegFaultStatus:
+                if (wdata & 1u) fault_reg_ = false;
+                sticky_reg_ &= uint8_t(~(wdata & kFaultMaskBits));
+                break;
+            case kRegFaultCount: fault_count_reg_ = 0; break;
+            case kRegMaxWait: max_wait_reg_ = 0; break;
+            case kRegFaultMask: fault_mask_reg_ = uint8_t(wdata & kFaultMaskBits); break;
+            default: break;
+        }
+    }
+    for (const FaultEvent* event : {&c.fev_a, &c.fev_b}) {
+        if (!(event->valid && ((mask_this_cycle >> event->code) & 1u))) continue;
+        if (!fault_reg_) {
+            fault_reg_ = true;
+            first_code_reg_ = event->code;
+            first_owner_reg_ = event->owner_dbg;
+            first_addr_reg_ = event->addr;
+            first_we_reg_ = event->we;
+            first_time_reg_ = cycle_count_reg_;
+        }
+        sticky_reg_ |= uint8_t(1u << event->code);
+        fault_count_reg_ = std::min(fault_count_reg_ + 1, kFaultCountMax);
+    }
+    if (c.rec_valid) max_wait_reg_ = std::max(max_wait_reg_, c.rec.wait);
+
+    // kg_trace: re-arm, else record (and freeze on an enabled fault), then freeze-now.
+    const uint32_t depth = uint32_t(params_.trace_depth);
+    if (c.trace_rearm) {
+        trace_ptr_reg_ = 0;
+        trace_count_reg_ = 0;
+        trace_frozen_reg_ = false;
+    } else if (!trace_frozen_reg_ && c.rec_valid) {
+        trace_store_[trace_ptr_reg_] = c.rec.words();
+        trace_ptr_reg_ = (trace_ptr_reg_ + 1) % depth;
+        trace_count_reg_ = std::min(trace_count_reg_ + 1, depth);
+        if (c.rec.code != kFaultNone && ((mask_this_cycle >> c.rec.code) & 1u))
+            trace_frozen_reg_ = true;
+    }
+    if (c.trace_freeze) trace_frozen_reg_ = true;
+
+    cycle_count_reg_ = cycle_count_reg_ + 1;
+}
+
+// Reset and idle: the idle condition.
+bool KgModelImpl::idle() const {
+    return !slot_valid_reg_ && wd_count_reg_ == 0 && !arb_core_dphase_reg_ &&
+           !arb_dbg_dphase_reg_ && !resp_valid_reg_ && !fault_reg_ && trace_count_reg_ == 0 &&
+           !trace_frozen_reg_;
+}
+
+KgModel::KgModel(const KgParams& params) : impl_(new KgModelImpl(params)) {}
+KgModel::~KgModel() { delete impl_; }
+KgOutputs KgModel::eval(const KgInputs& in) const { return impl_->comb(in).out; }
+void KgModel::step(const KgInputs& in) { impl_->step(in); }
+bool KgModel::idle() const { return impl_->idle(); }

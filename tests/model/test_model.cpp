@@ -1,0 +1,1130 @@
+// Self-test of the kite_guard reference model: directed cycle-by-cycle cases whose expected
+// values are typed from the rules and cycle diagrams of the kite-guard specification.
+#include <cstdint>
+#include <cstdio>
+#include <functional>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "kg_model.h"
+
+namespace {
+
+// Values from the specification's tables.
+constexpr uint8_t kNone = 0, kProtocol = 1, kIllegalBe = 2, kAlias = 3, kProtected = 4,
+                  kTimeout = 5;
+constexpr uint8_t kOkay = 0, kDecode = 1, kBlocked = 2, kRespTimeout = 3;
+constexpr uint8_t kId = 0x00, kConfig0 = 0x01, kConfig1 = 0x02, kProtect = 0x03,
+                  kFaultStatus = 0x04, kFaultInfo = 0x05, kFaultAddr = 0x06, kFaultTime = 0x07,
+                  kFaultCount = 0x08, kMaxWait = 0x09, kFaultMask = 0x0A, kTraceCtrl = 0x0B,
+                  kCycle = 0x0C, kTrace = 0x80;
+constexpr uint32_t kIdValue = 0x4B470001u;
+constexpr uint32_t kJunk = 0xDEADBEEFu;  // memory read data nobody may forward
+
+int g_checks = 0;
+int g_failures = 0;
+
+struct Bench {
+    KgParams params;
+    KgModel model;
+    KgInputs in;
+    int cycle = 0;  // cycles since the last reset edge (the cycle counter's value)
+    std::string name;
+
+    Bench(const std::string& test_name, const KgParams& p = KgParams())
+        : params(p), model(p), name(test_name) {
+        reset();
+    }
+    KgOutputs out() const { return model.eval(in); }
+    void tick() {
+        model.step(in);
+        ++cycle;
+    }
+    void reset() {
+        in = KgInputs();
+        in.rst = true;
+        tick();
+        in.rst = false;
+        cycle = 0;
+    }
+    uint32_t regs(uint32_t offset) const { return (7u << (params.addr_w - 3)) | offset; }
+    uint32_t window(uint32_t win, uint32_t low) const {
+        return (win << (params.addr_w - 3)) | low;
+    }
+    uint32_t alias_bit() const { return 1u << (params.ram_bytes_log2 - 2); }
+    void core(bool req, uint32_t addr = 0, uint8_t we = 0, uint32_t wdata = 0) {
+        in.core_req = req;
+        in.core_addr = addr;
+        in.core_we = we;
+        in.core_wdata = wdata;
+    }
+    void dbg(bool req, uint32_t addr = 0, uint8_t we = 0, uint32_t wdata = 0) {
+        in.dbg_req = req;
+        in.dbg_addr = addr;
+        in.dbg_we = we;
+        in.dbg_wdata = wdata;
+    }
+};
+
+void check(const Bench& bench, const char* what, uint64_t got, uint64_t want, int line) {
+    ++g_checks;
+    if (got == want) return;
+    ++g_failures;
+    std::printf("FAIL [%s] cycle %d: %s = 0x%llx, expected 0x%llx (line %d)\n",
+                bench.name.c_str(), bench.cycle, what, (unsigned long long)got,
+                (unsigned long long)want, line);
+}
+#define CHECK(bench, what, want) check(bench, #what, uint64_t(what), uint64_t(want), __LINE__)
+
+struct Response {
+    bool seen = false;
+    int latency = 0;  // cycles from the first cycle of s_dbg_req to s_dbg_rvalid
+    uint8_t resp = 0;
+    uint32_t data = 0;
+};
+
+// Host side of the bring-up port: hold the request until s_dbg_grant, then wait for the
+// response. Core inputs and memory grant stay as the caller set them.
+Response dbg_access(Bench& b, uint32_t addr, uint8_t we, uint32_t wdata, int limit = 1200) {
+    Response r;
+    int waited = 0;
+    b.dbg(true, addr, we, wdata);
+    while (!b.out().dbg_grant && waited < limit) {
+        b.tick();
+        ++waited;
+    }
+    b.tick();
+    b.dbg(false);
+    for (int i = 1; i < limit; ++i) {
+        const KgOutputs o = b.out();
+        if (o.dbg_rvalid) {
+            r.seen = true;
+            r.latency = waited + i;
+            r.resp = o.dbg_rresp;
+            r.data = o.dbg_rdata;
+            b.tick();
+            CHECK(b, b.out().dbg_rvalid, 0);  // one-cycle strobe
+            return r;
+        }
+        b.tick();
+    }
+    CHECK(b, r.seen, 1);
+    return r;
+}
+
+uint32_t reg_read(Bench& b, uint8_t offset) {
+    const Response r = dbg_access(b, b.regs(offset), 0x0, 0);
+    CHECK(b, r.resp, kOkay);
+    return r.data;
+}
+
+void reg_write(Bench& b, uint8_t offset, uint32_t value) {
+    const Response r = dbg_access(b, b.regs(offset), 0xF, value);
+    CHECK(b, r.resp, kOkay);
+    CHECK(b, r.data, 0);
+}
+
+// Trace entry words as the specification lays them out.
+uint32_t entry_word0(uint32_t addr, bool timed_out, bool owner_dbg) {
+    return addr | (uint32_t(timed_out) << 30) | (uint32_t(owner_dbg) << 31);
+}
+uint32_t entry_word2(uint8_t we, uint8_t code, uint32_t wait, uint32_t timestamp) {
+    return we | (uint32_t(code) << 4) | (wait << 7) | ((timestamp & 0xFFFF) << 16);
+}
+uint8_t trace_offset(int index, int word) { return uint8_t(kTrace + 4 * index + word); }
+
+// Protection: boot_done high from cycle 0; armed from the cycle after edge e+2 = cycle 3.
+void arm_protection(Bench& b) {
+    b.in.boot_done = true;
+    for (int i = 0; i < 3; ++i) b.tick();
+}
+
+// One granted core access in the current cycle; returns the memory-port enables.
+uint8_t core_granted(Bench& b, uint32_t addr, uint8_t we, uint32_t wdata = 0x12345678) {
+    b.core(true, addr, we, wdata);
+    b.in.mem_grant = true;
+    const KgOutputs o = b.out();
+    CHECK(b, o.mem_req, 1);
+    CHECK(b, o.core_grant, 1);
+    CHECK(b, o.mem_addr, addr & ((1u << b.params.addr_w) - 1u));
+    b.tick();
+    b.core(false);
+    return o.mem_we;
+}
+
+// ---------------------------------------------------------------------------------------
+void test_reset_and_idle() {
+    Bench b("reset and idle");
+    // Dirty state from unconstrained traffic without reset.
+    uint32_t lfsr = 0xACE1u;
+    auto rnd = [&lfsr]() {
+        lfsr = lfsr * 1103515245u + 12345u;
+        return lfsr >> 8;
+    };
+    for (int i = 0; i < 400; ++i) {
+        b.core(rnd() & 1, rnd() & 0x7, uint8_t(rnd() & 0xF), rnd());
+        b.dbg(rnd() & 1, (rnd() & 3) == 0 ? b.regs(rnd() & 0xFF) : (rnd() & 0x3F), rnd() & 0xF,
+              rnd());
+        b.in.mem_grant = (rnd() % 5) == 0;
+        b.in.boot_done = rnd() & 1;
+        b.in.mem_rdata = rnd();
+        b.tick();
+    }
+    // Reset in the middle of traffic: paused core and a bring-up RAM access waiting.
+    b.reset();
+    b.core(true, 0x10, 0xF, 1);
+    b.in.mem_grant = false;
+    b.dbg(true, 0x20, 0x0, 0);
+    for (int i = 0; i < 5; ++i) b.tick();
+    CHECK(b, b.model.idle(), 0);
+    // Reset held for two cycles with the core path live: checked and forwarded.
+    b.in.rst = true;
+    b.in.mem_grant = true;
+    b.core(true, 0x30, 0x6, 0xAA);
+    CHECK(b, b.out().mem_req, 1);
+    b.tick();
+    CHECK(b, b.model.idle(), 1);
+    CHECK(b, b.out().mem_req, 1);
+    CHECK(b, b.out().mem_we, 0);  // 0110 is illegal in every window
+    CHECK(b, b.out().core_grant, 1);
+    b.tick();
+    b.in = KgInputs();
+    b.cycle = 0;
+    b.in.mem_rdata = kJunk;
+    b.in.mem_grant = true;
+    KgOutputs o = b.out();
+    CHECK(b, b.model.idle(), 1);
+    CHECK(b, o.mem_req, 0);
+    CHECK(b, o.mem_we, 0);
+    CHECK(b, o.core_grant, 0);
+    CHECK(b, o.core_pause, 0);
+    CHECK(b, o.core_rdata, 0);  // data-phase flags reset
+    CHECK(b, o.dbg_grant, 1);
+    CHECK(b, o.dbg_rvalid, 0);
+    CHECK(b, o.dbg_rdata, 0);
+    CHECK(b, o.dbg_rresp, 0);
+    CHECK(b, o.fault, 0);
+    CHECK(b, o.fault_code, 0);
+    CHECK(b, o.trace_frozen, 0);
+    // The cycle counter is zero in the first cycle after reset: a read accepted in
+    // cycle 0 is served in cycle 1.
+    CHECK(b, reg_read(b, kCycle), 1);
+    CHECK(b, reg_read(b, kId), kIdValue);
+    CHECK(b, reg_read(b, kConfig0), 30u | (13u << 8) | (32u << 16));
+    CHECK(b, reg_read(b, kConfig1), 256);
+    CHECK(b, reg_read(b, kProtect), 0);
+    CHECK(b, reg_read(b, kFaultStatus), 0);
+    CHECK(b, reg_read(b, kFaultCount), 0);
+    CHECK(b, reg_read(b, kMaxWait), 0);
+    CHECK(b, reg_read(b, kFaultMask), 0x3E);
+    CHECK(b, reg_read(b, kTraceCtrl), 0);
+    CHECK(b, reg_read(b, kFaultInfo), 0);
+    CHECK(b, b.model.idle(), 1);
+    // Not idle with a slot, a pending response, a trace entry or a fault.
+    b.dbg(true, b.regs(kId), 0, 0);
+    b.tick();
+    b.dbg(false);
+    CHECK(b, b.model.idle(), 0);  // slot full
+    b.tick();
+    CHECK(b, b.model.idle(), 0);  // response
+    b.tick();
+    CHECK(b, b.model.idle(), 1);
+    core_granted(b, 0x4, 0x0);
+    CHECK(b, b.model.idle(), 0);  // trace holds an entry
+    b.reset();
+    core_granted(b, 0x4, 0x6);
+    b.reset();
+    CHECK(b, b.model.idle(), 1);
+    CHECK(b, b.out().fault, 0);
+    CHECK(b, reg_read(b, kFaultStatus), 0);
+}
+
+// Granted core access, zero-wait memory (diagram).
+void test_granted_access() {
+    Bench b("granted access");
+    const uint32_t addr[3] = {0x100, 0x101, 0x102};
+    const uint32_t data[3] = {0xD0D0D0D0u, 0xD1D1D1D1u, 0xD2D2D2D2u};
+    b.in.mem_grant = true;
+    for (int t = 0; t < 3; ++t) {
+        b.core(true, addr[t], 0x0, 0);
+        b.in.mem_rdata = t == 0 ? kJunk : data[t - 1];
+        KgOutputs o = b.out();
+        CHECK(b, o.mem_req, 1);
+        CHECK(b, o.mem_addr, addr[t]);
+        CHECK(b, o.mem_we, 0);
+        CHECK(b, o.core_grant, 1);
+        CHECK(b, o.core_pause, 0);
+        CHECK(b, o.core_rdata, t == 0 ? 0 : data[t - 1]);
+        // Pure eval: the same cycle without the grant pauses, memory request unchanged.
+        KgInputs no_grant = b.in;
+        no_grant.mem_grant = false;
+        const KgOutputs p = b.model.eval(no_grant);
+        CHECK(b, p.core_grant, 0);
+        CHECK(b, p.core_pause, 1);
+        CHECK(b, p.mem_req, 1);
+        CHECK(b, p.mem_addr, addr[t]);
+        CHECK(b, b.out().core_grant, 1);
+        b.tick();
+    }
+    b.core(false, 0x155);
+    b.in.mem_rdata = data[2];
+    KgOutputs o = b.out();
+    CHECK(b, o.core_rdata, data[2]);
+    CHECK(b, o.mem_req, 0);
+    CHECK(b, o.mem_we, 0);
+    CHECK(b, o.core_grant, 0);
+    CHECK(b, o.mem_addr, 0x155);  // the core's address shows while the port is idle
+    b.tick();
+    b.in.mem_rdata = kJunk;
+    CHECK(b, b.out().core_rdata, 0);
+    // A legal write passes unchanged; the address is masked to ADDR_W bits.
+    b.core(true, 0xC0000000u | 0x200, 0xC, 0xCAFEF00Du);
+    o = b.out();
+    CHECK(b, o.mem_addr, 0x200);
+    CHECK(b, o.mem_we, 0xC);
+    CHECK(b, o.mem_wdata, 0xCAFEF00Du);
+    b.tick();
+    CHECK(b, b.out().fault, 0);
+}
+
+// Paused access, memory grants in the third cycle (diagram); wait field of the record.
+void test_paused_access() {
+    Bench b("paused access");
+    const uint32_t a0 = 0x40, a1 = 0x41, d0 = 0x0D0D0D0Du;
+    for (int t = 0; t < 4; ++t) {
+        b.core(true, t < 3 ? a0 : a1, t < 3 ? 0x3 : 0x0, 0x5555AAAAu);
+        b.in.mem_grant = t >= 2;
+        b.in.mem_rdata = t == 3 ? d0 : kJunk;
+        const KgOutputs o = b.out();
+        CHECK(b, o.mem_req, 1);
+        CHECK(b, o.mem_addr, t < 3 ? a0 : a1);
+        CHECK(b, o.mem_we, t < 3 ? 0x3 : 0x0);
+        CHECK(b, o.core_pause, t < 2 ? 1 : 0);
+        CHECK(b, o.core_grant, t < 2 ? 0 : 1);
+        CHECK(b, o.core_rdata, t == 3 ? d0 : 0);
+        b.tick();
+    }
+    b.core(false);
+    CHECK(b, b.out().fault, 0);
+    CHECK(b, reg_read(b, kTraceCtrl), 2u << 8);
+    CHECK(b, reg_read(b, trace_offset(0, 0)), entry_word0(a0, false, false));
+    CHECK(b, reg_read(b, trace_offset(0, 1)), 0x5555AAAAu);
+    CHECK(b, reg_read(b, trace_offset(0, 2)), entry_word2(0x3, kNone, 2, 2));
+    CHECK(b, reg_read(b, trace_offset(0, 3)), 0);
+    CHECK(b, reg_read(b, trace_offset(1, 0)), entry_word0(a1, false, false));
+    CHECK(b, reg_read(b, trace_offset(1, 2)), entry_word2(0x0, kNone, 0, 3));
+    CHECK(b, reg_read(b, trace_offset(2, 0)), 0);  // beyond the count
+    CHECK(b, reg_read(b, kMaxWait), 2);
+}
+
+// Check codes and their priority, core side; fault and FAULT_INFO after the completion.
+void test_check_codes(const KgParams& params, const std::string& label) {
+    const uint32_t alias = 1u << (params.ram_bytes_log2 - 2);
+    struct Case {
+        const char* what;
+        bool armed;
+        uint32_t addr;
+        uint8_t we;
+        uint8_t code;
+    };
+    Bench probe("check codes " + label, params);
+    const uint32_t periph = probe.window(2, 0x123);
+    const uint32_t regwin = probe.window(7, 0x3);
+    const uint32_t top = params.protect_top;
+    std::vector<Case> cases = {
+        {"legal RAM write", false, 0x5, 0xF, kNone},
+        {"0110 halfword store", false, 0x5, 0x6, kIllegalBe},
+        {"aliased read", false, alias | 0x5, 0x0, kAlias},
+        {"aliased write", false, alias | 0x5, 0x3, kAlias},
+        {"alias and illegal", false, alias | 0x5, 0x6, kIllegalBe},
+        {"protected write, not armed", false, 0x1, 0x1, kNone},
+        {"protected write", true, 0x1, 0x1, kProtected},
+        {"protected last word", true, top - 1, 0xF, kProtected},
+        {"first unprotected word", true, top, 0xF, kNone},
+        {"protected read", true, 0x1, 0x0, kNone},
+        {"alias over protected", true, alias | 0x1, 0x8, kAlias},
+        {"illegal over protected", true, 0x1, 0x9, kIllegalBe},
+        {"peripheral write", false, periph, 0xF, kNone},
+        {"peripheral with alias bits", false, periph | alias, 0x2, kNone},
+        {"peripheral illegal", false, periph, 0x5, kIllegalBe},
+        {"core in register window", false, regwin, 0xC, kNone},
+    };
+    for (const Case& c : cases) {
+        Bench b(std::string("check codes ") + label + ": " + c.what, params);
+        if (c.armed) arm_protection(b);
+        const uint8_t mem_we = core_granted(b, c.addr, c.we);
+        CHECK(b, mem_we, c.code == kNone ? c.we : 0);
+        CHECK(b, b.out().fault, c.code != kNone);
+        CHECK(b, b.out().fault_code, c.code);
+        if (c.code != kNone) {
+            CHECK(b, reg_read(b, kFaultInfo), c.code | (0u << 3) | (uint32_t(c.we) << 4));
+            CHECK(b, reg_read(b, kFaultAddr), c.addr);
+            CHECK(b, reg_read(b, kFaultStatus), 1u | (1u << c.code));
+            CHECK(b, reg_read(b, kFaultCount), 1);
+        }
+    }
+    // Every enable pattern in the RAM window.
+    const uint8_t legal[8] = {0x0, 0x1, 0x2, 0x4, 0x8, 0x3, 0xC, 0xF};
+    for (uint8_t we = 0; we < 16; ++we) {
+        Bench b("enable pattern " + std::to_string(we) + " " + label, params);
+        bool is_legal = false;
+        for (uint8_t l : legal) is_legal = is_legal || l == we;
+        CHECK(b, core_granted(b, 0x7, we), is_legal ? we : 0);
+        CHECK(b, b.out().fault_code, is_legal ? kNone : kIllegalBe);
+    }
+}
+
+// Hold break, drop pending, PROTOCOL and once-per-request.
+void test_hold_rule() {
+    {
+        Bench b("hold break: address change");
+        b.core(true, 0x10, 0xF, 0x1111);
+        CHECK(b, b.out().core_pause, 1);
+        CHECK(b, b.out().mem_we, 0xF);
+        b.tick();
+        b.core(true, 0x11, 0xF, 0x2222);  // changed while paused
+        KgOutputs o = b.out();
+        CHECK(b, o.mem_req, 1);
+        CHECK(b, o.mem_addr, 0x11);
+        CHECK(b, o.mem_we, 0);
+        CHECK(b, o.core_pause, 1);
+        b.tick();
+        b.in.mem_grant = true;
+        o = b.out();
+        CHECK(b, o.mem_we, 0);  // the continuation keeps PROTOCOL
+        CHECK(b, o.core_grant, 1);
+        CHECK(b, o.fault, 0);
+        b.tick();
+        b.core(false);
+        CHECK(b, b.out().fault, 1);
+        CHECK(b, b.out().fault_code, kProtocol);
+        CHECK(b, reg_read(b, kFaultInfo), kProtocol | (0xFu << 4));
+        CHECK(b, reg_read(b, kFaultAddr), 0x11);
+        CHECK(b, reg_read(b, kFaultCount), 1);
+        // The replaced request left no record; the PROTOCOL record froze the trace.
+        CHECK(b, reg_read(b, kTraceCtrl), (1u << 8) | 1u);
+        CHECK(b, reg_read(b, trace_offset(0, 0)), entry_word0(0x11, false, false));
+        CHECK(b, reg_read(b, trace_offset(0, 1)), 0x2222);
+        CHECK(b, reg_read(b, trace_offset(0, 2)), entry_word2(0xF, kProtocol, 2, 2));
+    }
+    {
+        Bench b("hold break: enables change");
+        b.core(true, 0x10, 0x0);
+        b.tick();
+        b.core(true, 0x10, 0x1);
+        CHECK(b, b.out().mem_we, 0);
+        b.in.mem_grant = true;
+        b.tick();
+        CHECK(b, b.out().fault_code, kProtocol);
+    }
+    {
+        Bench b("drop pending");
+        b.core(true, 0x10, 0xF);
+        b.tick();
+        b.core(false, 0x10, 0xF);  // dropped while paused
+        CHECK(b, b.out().mem_req, 0);
+        CHECK(b, b.out().mem_we, 0);
+        b.tick();
+        b.core(false);
+        b.tick();
+        b.in.mem_grant = true;
+        b.core(true, 0x20, 0x3);
+        CHECK(b, b.out().mem_we, 0);  // charged to the next request
+        CHECK(b, b.out().core_grant, 1);
+        b.tick();
+        b.core(true, 0x21, 0x3);
+        CHECK(b, b.out().mem_we, 0x3);  // drop pending cleared
+        CHECK(b, b.out().fault_code, kProtocol);
+        b.tick();
+        b.core(false);
+        // No record of the dropped request; the PROTOCOL record froze the trace.
+        CHECK(b, reg_read(b, kTraceCtrl), (1u << 8) | 1u);
+        CHECK(b, reg_read(b, trace_offset(0, 2)), entry_word2(0x3, kProtocol, 0, 3));
+        CHECK(b, reg_read(b, trace_offset(1, 2)), 0);
+        CHECK(b, reg_read(b, kFaultCount), 1);
+    }
+    {
+        Bench b("once per request");
+        b.core(true, 0x30, 0x6);
+        for (int t = 0; t < 5; ++t) {
+            CHECK(b, b.out().core_pause, 1);
+            CHECK(b, b.out().mem_we, 0);
+            b.tick();
+        }
+        b.in.mem_grant = true;
+        CHECK(b, b.out().core_grant, 1);
+        b.tick();
+        b.core(false);
+        CHECK(b, reg_read(b, kFaultCount), 1);
+        CHECK(b, reg_read(b, kTraceCtrl), (1u << 8) | 1u);
+        CHECK(b, reg_read(b, trace_offset(0, 2)), entry_word2(0x6, kIllegalBe, 5, 5));
+        CHECK(b, reg_read(b, kMaxWait), 5);
+    }
+    {
+        // A paused request keeps its held code across the arming of protection.
+        KgParams p;
+        p.protect_top = 8;
+        Bench b("held code across arming", p);
+        b.in.boot_done = true;
+        b.core(true, 0x2, 0xF);
+        for (int t = 0; t < 5; ++t) {
+            CHECK(b, b.out().mem_we, 0xF);
+            b.tick();
+        }
+        b.in.mem_grant = true;
+        CHECK(b, b.out().mem_we, 0xF);
+        b.tick();
+        b.core(true, 0x2, 0xF);  // a new request, now protected
+        CHECK(b, b.out().mem_we, 0);
+        b.tick();
+        b.core(false);
+        CHECK(b, b.out().fault_code, kProtected);
+        CHECK(b, reg_read(b, kProtect), 8u | (1u << 31));
+    }
+}
+
+// Protection arms through the two-flop synchronizer: boot_done before edge e, armed from
+// the cycle after edge e+2.
+void test_protection_arming() {
+    KgParams p;
+    p.protect_top = 16;
+    for (int pulse = 0; pulse < 2; ++pulse) {
+        Bench b(pulse ? "arming from a one-cycle pulse" : "arming", p);
+        b.in.mem_grant = true;
+        for (int t = 0; t < 12; ++t) {
+            b.in.boot_done = pulse ? t == 0 : true;
+            b.core(true, 0x0, 0xF);
+            CHECK(b, b.out().mem_we, t < 3 ? 0xF : 0x0);
+            b.tick();
+        }
+        b.core(false);
+        CHECK(b, reg_read(b, kProtect), 16u | (1u << 31));
+        b.reset();
+        CHECK(b, core_granted(b, 0x0, 0xF), 0xF);  // reset disarms
+        CHECK(b, reg_read(b, kProtect), 16u);
+    }
+    {
+        KgParams all;
+        all.addr_w = 12;
+        all.ram_bytes_log2 = 4;
+        all.protect_top = 4;
+        Bench b("whole RAM protected", all);
+        arm_protection(b);
+        CHECK(b, core_granted(b, 0x3, 0x1), 0);
+        CHECK(b, b.out().fault_code, kProtected);
+        Response r = dbg_access(b, 0x0, 0x2, 0x99);
+        CHECK(b, r.resp, kBlocked);
+        CHECK(b, reg_read(b, kFaultCount), 2);
+    }
+}
+
+// Abort at TIMEOUT with the grant in cycle TIMEOUT-1, TIMEOUT or TIMEOUT+1, or never.
+void test_core_abort(int timeout, int grant_cycle, bool write) {
+    KgParams p;
+    p.timeout = timeout;
+    Bench b("core abort T=" + std::to_string(timeout) + " grant " +
+                std::to_string(grant_cycle - timeout) + (write ? " write" : " read"),
+            p);
+    const uint32_t a = 0x123, next = 0x124;
+    const uint8_t we = write ? 0xF : 0x0;
+    const bool normal = grant_cycle == timeout - 1;
+    for (int t = 0; t <= timeout; ++t) {
+        b.core(true, a, we, 0xFEEDu);
+        b.in.mem_grant = t == grant_cycle;
+        b.in.mem_rdata = kJunk;
+        const KgOutputs o = b.out();
+        if (t < timeout || normal) {
+            CHECK(b, o.mem_req, 1);
+            CHECK(b, o.core_grant, t == grant_cycle ? 1 : 0);
+            CHECK(b, o.core_pause, t == grant_cycle ? 0 : 1);
+            if (normal && t == grant_cycle) {
+                b.tick();
+                break;
+            }
+        } else {  // abort cycle
+            CHECK(b, o.mem_req, 0);
+            CHECK(b, o.mem_we, 0);
+            CHECK(b, o.core_grant, 1);
+            CHECK(b, o.core_pause, 0);
+        }
+        b.tick();
+    }
+    const int done = normal ? timeout - 1 : timeout;
+    // Next request: a new count; a grant in TIMEOUT+1 belongs to it.
+    b.core(true, next, 0x0);
+    b.in.mem_grant = grant_cycle == timeout + 1;
+    b.in.mem_rdata = 0x600DDA7Au;
+    KgOutputs o = b.out();
+    CHECK(b, o.core_rdata, normal ? 0x600DDA7Au : 0);
+    CHECK(b, o.mem_req, 1);
+    CHECK(b, o.mem_addr, next);
+    CHECK(b, o.core_pause, b.in.mem_grant ? 0 : 1);
+    CHECK(b, o.fault, normal ? 0 : 1);
+    CHECK(b, o.fault_code, normal ? kNone : kTimeout);
+    b.in.mem_grant = true;
+    b.tick();
+    b.core(false);
+    CHECK(b, reg_read(b, kTraceCtrl), normal ? (2u << 8) : ((1u << 8) | 1u));
+    CHECK(b, reg_read(b, trace_offset(0, 0)), entry_word0(a, !normal, false));
+    CHECK(b, reg_read(b, trace_offset(0, 2)),
+          entry_word2(we, normal ? kNone : kTimeout, uint32_t(done), uint32_t(done)));
+    if (!normal) {
+        CHECK(b, reg_read(b, kFaultInfo), kTimeout | (uint32_t(we) << 4));
+        CHECK(b, reg_read(b, kFaultTime), uint32_t(timeout));
+        CHECK(b, reg_read(b, kMaxWait), uint32_t(timeout));
+        // Frozen at the timed-out record: the next request is not in the trace.
+        CHECK(b, reg_read(b, trace_offset(1, 0)), 0);
+    } else {
+        CHECK(b, reg_read(b, trace_offset(1, 0)), entry_word0(next, false, false));
+    }
+}
+
+void test_core_drop_in_abort_cycle() {
+    KgParams p;
+    p.timeout = 6;
+    Bench b("core drops in the abort cycle", p);
+    b.core(true, 0x50, 0x0);
+    for (int t = 0; t < 6; ++t) b.tick();
+    b.core(false);
+    CHECK(b, b.out().mem_req, 0);
+    CHECK(b, b.out().core_grant, 0);
+    b.tick();
+    CHECK(b, b.out().fault, 0);
+    CHECK(b, reg_read(b, kTraceCtrl), 0);  // no record
+    CHECK(b, core_granted(b, 0x51, 0x1), 0);  // the drop charges the next request
+    CHECK(b, b.out().fault_code, kProtocol);
+}
+
+// A timed-out request that already had a check code keeps it; it is reported once.
+void test_abort_keeps_check_code() {
+    KgParams p;
+    p.timeout = 6;
+    Bench b("abort of a request with a check code", p);
+    b.core(true, 0x52, 0x6, 0x1234);
+    for (int t = 0; t < 6; ++t) {
+        CHECK(b, b.out().core_pause, 1);
+        b.tick();
+    }
+    CHECK(b, b.out().mem_req, 0);
+    CHECK(b, b.out().core_grant, 1);
+    b.tick();
+    b.core(false);
+    CHECK(b, b.out().fault_code, kIllegalBe);
+    CHECK(b, reg_read(b, trace_offset(0, 0)), entry_word0(0x52, true, false));
+    CHECK(b, reg_read(b, trace_offset(0, 2)), entry_word2(0x6, kIllegalBe, 6, 6));
+    CHECK(b, reg_read(b, kFaultCount), 1);
+    CHECK(b, reg_read(b, kFaultStatus), 1u | (1u << kIllegalBe));
+}
+
+// Bring-up abort: accepted in cycle 0, presented from cycle 1, stuck memory; the core
+// requests throughout and is locked out until the abort.
+void test_dbg_abort(int grant_offset) {
+    KgParams p;
+    p.timeout = 10;
+    const int timeout = p.timeout;
+    Bench b("bring-up abort grant " + std::to_string(grant_offset), p);
+    const uint32_t ba = 0x77, ca = 0x33;
+    const int abort_cycle = 1 + timeout;
+    const int grant_cycle = abort_cycle + grant_offset;
+    const bool normal = grant_offset == -1;
+    const int done = normal ? grant_cycle : abort_cycle;
+    b.dbg(true, ba, 0x0, 0);
+    b.core(true, ca, 0x0);
+    int rvalid_cycle = -1;
+    for (int t = 0; t < abort_cycle + 6; ++t) {
+        b.in.mem_grant = t == 0 || t == grant_cycle || t > abort_cycle + 1;
+        b.in.mem_rdata = t == done + 1 ? 0x0BADF00Du : kJunk;
+        if (t == 1) b.dbg(false);
+        const KgOutputs o = b.out();
+        if (t >= 1 && t <= done) {
+            CHECK(b, o.mem_addr, ba);
+            CHECK(b, o.mem_req, t == abort_cycle && !normal ? 0 : 1);
+            CHECK(b, o.core_grant, 0);
+        }
+        if (t == 0) CHECK(b, o.mem_addr, ca);
+        if (o.dbg_rvalid) {
+            rvalid_cycle = t;
+            CHECK(b, o.dbg_rresp, normal ? kOkay : kRespTimeout);
+            CHECK(b, o.dbg_rdata, normal ? 0x0BADF00Du : 0);
+        }
+        if (t == done + 1) CHECK(b, o.fault, normal ? 0 : 1);
+        b.tick();
+    }
+    CHECK(b, rvalid_cycle, done + 2);
+    b.core(false);
+    if (!normal) {
+        CHECK(b, reg_read(b, kFaultInfo), kTimeout | (1u << 3));
+        CHECK(b, reg_read(b, kFaultAddr), ba);
+    }
+    CHECK(b, reg_read(b, trace_offset(0, 0)), entry_word0(ca, false, false));
+    CHECK(b, reg_read(b, trace_offset(1, 0)), entry_word0(ba, !normal, true));
+    CHECK(b, reg_read(b, trace_offset(1, 2)),
+          entry_word2(0x0, normal ? kNone : kTimeout, uint32_t(done - 1), uint32_t(done)));
+}
+
+// Bring-up cycle steal, core requesting every cycle, zero-wait memory (diagram).
+void test_cycle_steal() {
+    Bench b("bring-up cycle steal");
+    const uint32_t c_addr[5] = {0x100, 0x101, 0x101, 0x102, 0x103};
+    const uint32_t bdata = 0xDBDBDBDBu, c1data = 0xC1C1C1C1u;
+    const uint32_t ba = 0x1F0;
+    const uint32_t mem_addr[5] = {0x100, ba, 0x101, 0x102, 0x103};
+    const int pause[5] = {0, 1, 0, 0, 0};
+    const int dbg_grant[5] = {1, 0, 0, 1, 1};
+    b.in.mem_grant = true;
+    for (int t = 0; t < 5; ++t) {
+        b.core(true, c_addr[t], 0x0);
+        b.dbg(t == 0, ba, 0x0, 0);
+        b.in.mem_rdata = t == 2 ? bdata : t == 3 ? c1data : kJunk;
+        const KgOutputs o = b.out();
+        CHECK(b, o.mem_req, 1);
+        CHECK(b, o.mem_addr, mem_addr[t]);
+        CHECK(b, o.core_pause, pause[t]);
+        CHECK(b, o.core_grant, 1 - pause[t]);
+        CHECK(b, o.dbg_grant, dbg_grant[t]);
+        CHECK(b, o.dbg_rvalid, t == 3);
+        CHECK(b, o.dbg_rdata, t == 3 ? bdata : 0);
+        CHECK(b, o.dbg_rresp, kOkay);
+        CHECK(b, o.core_rdata, t == 1 || t == 4 ? kJunk : t == 3 ? c1data : 0);
+        b.tick();
+    }
+    CHECK(b, b.out().fault, 0);
+
+
+    // Back-to-back bring-up RAM accesses under full core load: each response exactly 3
+    // cycles after the first cycle of its request, one core pause cycle each.
+    Bench r("bring-up latency under full load");
+    r.in.mem_grant = true;
+    uint32_t core_addr = 0x10;
+    r.core(true, core_addr, 0x0);
+    int start = -1, accesses = 0, pauses = 0;
+    for (int t = 0; t < 3000; ++t) {
+        KgOutputs o = r.out();
+        if (o.dbg_rvalid) {
+            ++accesses;
+            CHECK(r, t - start, 3);
+            CHECK(r, o.dbg_rresp, kOkay);
+            start = -1;
+        }
+        if (start < 0) {  // next request in the cycle of the response
+            start = t;
+            r.dbg(true, uint32_t(0x200 + (t & 0xFF)), (t & 4) ? 0xF : 0x0, uint32_t(t));
+            o = r.out();
+        }
+        const bool accepted = r.in.dbg_req && o.dbg_grant;
+        if (o.core_pause) ++pauses;
+        r.tick();
+        if (accepted) r.dbg(false);
+        if (o.core_grant) r.core(true, ++core_addr & 0x7FF, 0x0);
+    }
+    CHECK(r, accesses > 900, 1);
+    CHECK(r, pauses, accesses + (start >= 0 && r.cycle - start > 1 ? 1 : 0));
+    CHECK(r, r.out().fault, 0);
+}
+
+// Core and bring-up writes to the same word in one cycle: the core's first, the
+// bring-up's bytes merged over it.
+void test_same_word_writes() {
+    Bench b("same-word writes");
+    std::map<uint32_t, uint32_t> shadow;
+    const uint32_t word = 0x40;
+    b.in.mem_grant = true;
+    for (int t = 0; t < 6; ++t) {
+        if (t == 0)
+            b.core(true, word, 0xF, 0x11111111u);
+        else
+            b.core(true, 0x80, 0x0);  // the core's next access, a read elsewhere
+        b.dbg(t == 0, word, 0x3, 0x00002222u);
+        const KgOutputs o = b.out();
+        if (t == 0) {
+            CHECK(b, o.mem_addr, word);
+            CHECK(b, o.mem_we, 0xF);
+            CHECK(b, o.mem_wdata, 0x11111111u);
+        }
+        if (t == 1) {
+            CHECK(b, o.mem_addr, word);
+            CHECK(b, o.mem_we, 0x3);
+            CHECK(b, o.mem_wdata, 0x00002222u);
+            CHECK(b, o.core_pause, 1);
+        }
+        if (o.mem_req && b.in.mem_grant) {
+            uint32_t& cell = shadow[o.mem_addr];
+            for (int lane = 0; lane < 4; ++lane)
+                if (o.mem_we & (1u << lane))
+                    cell = (cell & ~(0xFFu << (8 * lane))) | (o.mem_wdata & (0xFFu << (8 * lane)));
+        }
+        b.tick();
+    }
+    CHECK(b, shadow[word], 0x11112222u);
+}
+
+// Bring-up decision table: every row, its response and response cycle, its fault event;
+// the core requests every cycle and pays only for memory-kind accesses.
+void test_decision_table() {
+    KgParams p;
+    p.protect_top = 8;
+    Bench probe("decision table", p);
+    const uint32_t alias = probe.alias_bit();
+    struct Row {
+        const char* what;
+        uint32_t addr;
+        uint8_t we;
+        bool armed;
+        uint8_t resp;
+        uint32_t rdata;
+        uint8_t fault;
+        int rvalid_cycle;
+    };
+    const uint32_t ram_data = 0xA5A5F00Du;
+    const std::vector<Row> rows = {
+        {"other window read", probe.window(2, 5), 0x0, false, kDecode, 0, kNone, 2},
+        {"other window write", probe.window(6, 5), 0xF, false, kDecode, 0, kNone, 2},
+        {"other window illegal", probe.window(3, 5), 0x6, false, kDecode, 0, kNone, 2},
+        {"window 001", probe.window(1, 0), 0x0, false, kDecode, 0, kNone, 2},
+        {"register middle bits", probe.regs(0x100 | kId), 0x0, false, kDecode, 0, kNone, 2},
+        {"register middle bits, illegal", probe.regs(0x100), 0x6, false, kDecode, 0, kNone, 2},
+        {"register enables 0011", probe.regs(kId), 0x3, false, kBlocked, 0, kNone, 2},
+        {"register enables 0110", probe.regs(kFaultMask), 0x6, false, kBlocked, 0, kNone, 2},
+        {"register unmapped read", probe.regs(0x0D), 0x0, false, kDecode, 0, kNone, 2},
+        {"register unmapped write", probe.regs(0x7F), 0xF, false, kDecode, 0, kNone, 2},
+        {"register read ID", probe.regs(kId), 0x0, false, kOkay, kIdValue, kNone, 2},
+        {"register write ID", probe.regs(kId), 0xF, false, kOkay, 0, kNone, 2},
+        {"RAM illegal enables", 0x30, 0x6, false, kBlocked, 0, kIllegalBe, 2},
+        {"RAM alias read", alias | 0x30, 0x0, false, kDecode, 0, kAlias, 2},
+        {"RAM alias illegal", alias | 0x30, 0x5, false, kBlocked, 0, kIllegalBe, 2},
+        {"RAM protected write", 0x2, 0x1, true, kBlocked, 0, kProtected, 2},
+        {"RAM protected word, not armed", 0x2, 0x1, false, kOkay, 0, kNone, 3},
+        {"RAM read", 0x30, 0x0, true, kOkay, ram_data, kNone, 3},
+        {"RAM write", 0x30, 0xC, false, kOkay, 0, kNone, 3},
+    };
+    for (const Row& row : rows) {
+        Bench b(std::string("decision table: ") + row.what, p);
+        if (row.armed) arm_protection(b);
+        const int base = b.cycle;
+        b.in.mem_grant = true;
+        uint32_t core_addr = 0x400;
+        const bool memory = row.rvalid_cycle == 3;
+        for (int t = 0; t < 6; ++t) {
+            b.core(true, core_addr, 0x0);
+            b.dbg(t == 0, row.addr, row.we, 0x0000FFFFu);
+            b.in.mem_rdata = t == 2 ? ram_data : kJunk;
+            const KgOutputs o = b.out();
+            if (t == 0) CHECK(b, o.dbg_grant, 1);
+            CHECK(b, o.dbg_rvalid, t == row.rvalid_cycle);
+            CHECK(b, o.dbg_rresp, t == row.rvalid_cycle ? row.resp : 0);
+            CHECK(b, o.dbg_rdata, t == row.rvalid_cycle ? row.rdata : 0);
+            const bool stolen = memory && t == 1;
+            CHECK(b, o.core_pause, stolen);
+            CHECK(b, o.mem_addr, stolen ? row.addr : core_addr);
+            CHECK(b, o.mem_we, stolen ? row.we : 0);
+            CHECK(b, o.fault, row.fault != kNone && t >= 2);
+            CHECK(b, o.fault_code, t >= 2 ? row.fault : 0);
+            b.tick();
+            if (o.core_grant) ++core_addr;
+        }
+        b.core(false);
+        if (row.fault != kNone) {
+            CHECK(b, reg_read(b, kFaultInfo), row.fault | (1u << 3) | (uint32_t(row.we) << 4));
+            CHECK(b, reg_read(b, kFaultAddr), row.addr);
+            CHECK(b, reg_read(b, kFaultTime), uint32_t(base + 1));
+            CHECK(b, reg_read(b, kFaultCount), 1);
+            CHECK(b, reg_read(b, kTraceCtrl), 6u << 8);  // refused requests are not recorded
+        }
+    }
+    {
+        // Checked with the protection state of the accept cycle: accepted in cycle 2,
+        // presented in cycle 3 with protection armed, it still writes.
+        Bench b("decision in the accept cycle", p);
+        b.in.boot_done = true;
+        b.in.mem_grant = true;
+        b.tick();
+        b.tick();
+        b.dbg(true, 0x1, 0xF, 0x77);
+        CHECK(b, b.out().dbg_grant, 1);
+        b.tick();
+        b.dbg(false);
+        CHECK(b, b.out().mem_addr, 0x1);
+        CHECK(b, b.out().mem_we, 0xF);
+        b.tick();
+        b.tick();
+        CHECK(b, b.out().dbg_rvalid, 1);
+        CHECK(b, b.out().dbg_rresp, kOkay);
+        CHECK(b, b.out().fault, 0);
+    }
+}
+
+// Register window: identity, configuration, read-only writes, W1C, RW clears, unmapped.
+void test_register_window() {
+    KgParams p;
+    p.addr_w = 20;
+    p.ram_bytes_log2 = 10;
+    p.timeout = 100;
+    p.trace_depth = 8;
+    p.protect_top = 5;
+    Bench b("register window", p);
+    CHECK(b, reg_read(b, kConfig0), 20u | (10u << 8) | (8u << 16));
+    CHECK(b, reg_read(b, kConfig1), 100);
+    CHECK(b, reg_read(b, kProtect), 5);
+    reg_write(b, kId, 0);
+    CHECK(b, reg_read(b, kId), kIdValue);
+    reg_write(b, kFaultMask, 0xFFFFFFFFu);
+    CHECK(b, reg_read(b, kFaultMask), 0x3E);
+    reg_write(b, kFaultMask, 0x04);
+    CHECK(b, reg_read(b, kFaultMask), 0x04);
+    Response r = dbg_access(b, b.regs(kFaultMask), 0x1, 0x3E);
+    CHECK(b, r.resp, kBlocked);
+    CHECK(b, reg_read(b, kFaultMask), 0x04);
+    reg_write(b, kFaultMask, 0x3E);
+    r = dbg_access(b, b.regs(trace_offset(7, 2)), 0x0, 0);
+    CHECK(b, r.resp, kOkay);
+    CHECK(b, r.data, 0);
+    r = dbg_access(b, b.regs(trace_offset(7, 3)), 0x0, 0);
+    CHECK(b, r.resp, kOkay);
+    r = dbg_access(b, b.regs(trace_offset(8, 0)), 0x0, 0);
+    CHECK(b, r.resp, kDecode);
+    r = dbg_access(b, b.regs(trace_offset(0, 0)), 0xF, 0x1);  // read-only, ignored
+    CHECK(b, r.resp, kOkay);
+    r = dbg_access(b, b.regs(0x0D), 0xF, 0x3);
+    CHECK(b, r.resp, kDecode);
+    CHECK(b, reg_read(b, kTraceCtrl), 0);
+    // Read-only CYCLE ignores a write.
+    reg_write(b, kCycle, 0);
+    const int before = b.cycle;
+    CHECK(b, reg_read(b, kCycle), uint32_t(before + 1));
+
+    // W1C: one ILLEGAL_BE then one ALIAS fault.
+    const uint32_t alias = b.alias_bit();
+    core_granted(b, 0x9, 0x6);
+    core_granted(b, alias | 0x9, 0x0);
+    CHECK(b, b.out().fault_code, kIllegalBe);
+    CHECK(b, reg_read(b, kFaultStatus), 0x0D);
+    CHECK(b, reg_read(b, kFaultCount), 2);
+    reg_write(b, kFaultStatus, 0x08);
+    CHECK(b, reg_read(b, kFaultStatus), 0x05);
+    CHECK(b, b.out().fault, 1);
+    CHECK(b, reg_read(b, kFaultInfo), kIllegalBe | (0x6u << 4));
+    reg_write(b, kFaultStatus, 0x01);
+    CHECK(b, b.out().fault, 0);
+    CHECK(b, b.out().fault_code, 0);
+    CHECK(b, reg_read(b, kFaultStatus), 0x04);
+    CHECK(b, reg_read(b, kFaultInfo), 0);
+    CHECK(b, reg_read(b, kFaultAddr), 0);
+    CHECK(b, reg_read(b, kFaultTime), 0);
+    reg_write(b, kFaultStatus, 0x04);
+    CHECK(b, reg_read(b, kFaultStatus), 0);
+    CHECK(b, reg_read(b, kFaultCount), 2);
+    reg_write(b, kFaultCount, 0x1234);
+    CHECK(b, reg_read(b, kFaultCount), 0);
+    // A paused access raises MAX_WAIT; any write clears it.
+    b.core(true, 0x3, 0x0);
+    b.in.mem_grant = false;
+    for (int t = 0; t < 4; ++t) b.tick();
+    b.in.mem_grant = true;
+    b.tick();
+    b.core(false);
+    CHECK(b, reg_read(b, kMaxWait), 4);
+    reg_write(b, kMaxWait, 0x1FF);
+    CHECK(b, reg_read(b, kMaxWait), 0);
+    // The new fault after the clear is a new first fault.
+    core_granted(b, alias | 0x1, 0x0);
+    CHECK(b, b.out().fault_code, kAlias);
+    CHECK(b, reg_read(b, kFaultAddr), alias | 0x1);
+}
+
+// A register write takes effect at the edge ending the slot's cycle 1: an event in that
+// same cycle is judged by the mask as registered, one in cycle 2 by the new mask.
+void test_mask_write_timing() {
+    for (int event_cycle = 1; event_cycle <= 2; ++event_cycle) {
+        Bench b("mask write, event in cycle " + std::to_string(event_cycle));
+        b.in.mem_grant = true;
+        for (int t = 0; t < 4; ++t) {
+            b.dbg(t == 0, b.regs(kFaultMask), 0xF, 0x0);
+            b.core(t == event_cycle, 0x5, 0x6);
+            if (t == event_cycle) CHECK(b, b.out().mem_we, 0);  // still blocked
+            b.tick();
+        }
+        CHECK(b, b.out().fault, event_cycle == 1);
+    }
+    {
+        // Clear of fault and FAULT_COUNT in the cycle of a new event: the event counts.
+        Bench b("W1C with a same-cycle event");
+        core_granted(b, 0x5, 0x6);
+        b.in.mem_grant = true;
+        const int base = b.cycle;
+        for (int t = 0; t < 4; ++t) {
+            b.dbg(t == 0, b.regs(kFaultStatus), 0xF, 0x1);
+            b.core(t == 1, b.alias_bit() | 0x5, 0x0);
+            b.tick();
+        }
+        CHECK(b, b.out().fault, 1);
+        CHECK(b, b.out().fault_code, kAlias);
+        CHECK(b, reg_read(b, kFaultTime), uint32_t(base + 1));
+        for (int t = 0; t < 4; ++t) {
+            b.dbg(t == 0, b.regs(kFaultCount), 0xF, 0x0);
+            b.core(t == 1, 0x5, 0x6);
+            b.tick();
+        }
+        CHECK(b, reg_read(b, kFaultCount), 1);
+    }
+}
+
+// Trace: wrap, oldest-first read, freeze on the first enabled fault, re-arm, freeze now.
+void test_trace() {
+    KgParams p;
+    p.trace_depth = 4;
+    Bench b("trace", p);
+    b.in.mem_grant = true;
+    for (int t = 0; t < 6; ++t) {
+        b.core(true, uint32_t(0x10 + t), 0x0, uint32_t(0xA0 + t));
+        b.tick();
+    }
+    b.core(false);
+    CHECK(b, reg_read(b, kTraceCtrl), 4u << 8);
+    for (int i = 0; i < 4; ++i) {
+        CHECK(b, reg_read(b, trace_offset(i, 0)), entry_word0(uint32_t(0x12 + i), false, false));
+        CHECK(b, reg_read(b, trace_offset(i, 1)), uint32_t(0xA2 + i));
+        CHECK(b, reg_read(b, trace_offset(i, 2)), entry_word2(0, kNone, 0, uint32_t(2 + i)));
+    }
+    // The first enabled fault is written as the newest entry and freezes the trace.
+    const int fault_cycle = b.cycle;
+    core_granted(b, 0x66, 0x6, 0x6666);
+    CHECK(b, b.out().trace_frozen, 1);
+    core_granted(b, 0x67, 0x0);
+    CHECK(b, reg_read(b, kTraceCtrl), (4u << 8) | 1u);
+    CHECK(b, reg_read(b, trace_offset(3, 0)), entry_word0(0x66, false, false));
+    CHECK(b, reg_read(b, trace_offset(3, 2)),
+          entry_word2(0x6, kIllegalBe, 0, uint32_t(fault_cycle)));
+    CHECK(b, reg_read(b, trace_offset(0, 0)), entry_word0(0x13, false, false));
+    // Re-arm empties and arms; the record of the re-arm cycle is discarded.
+    for (int t = 0; t < 4; ++t) {
+        b.dbg(t == 0, b.regs(kTraceCtrl), 0xF, 0x1);
+        b.core(t == 1 || t == 2, uint32_t(0x70 + t), 0x0);
+        b.tick();
+    }
+    CHECK(b, b.out().trace_frozen, 0);
+    CHECK(b, b.out().fault, 1);  // re-arm leaves the fault logger alone
+    CHECK(b, reg_read(b, kTraceCtrl), 1u << 8);
+    CHECK(b, reg_read(b, trace_offset(0, 0)), entry_word0(0x72, false, false));
+    CHECK(b, reg_read(b, trace_offset(1, 0)), 0);
+    // Freeze now: the record of that cycle is still written, then the trace freezes.
+    for (int t = 0; t < 4; ++t) {
+        b.dbg(t == 0, b.regs(kTraceCtrl), 0xF, 0x2);
+        b.core(t == 1 || t == 2, uint32_t(0x80 + t), 0x0);
+        b.tick();
+    }
+    CHECK(b, b.out().trace_frozen, 1);
+    CHECK(b, reg_read(b, kTraceCtrl), (2u << 8) | 1u);
+    CHECK(b, reg_read(b, trace_offset(1, 0)), entry_word0(0x81, false, false));
+    // Re-arm and freeze together: empty and frozen.
+    for (int t = 0; t < 4; ++t) {
+        b.dbg(t == 0, b.regs(kTraceCtrl), 0xF, 0x3);
+        b.core(t == 1, 0x90, 0x0);
+        b.tick();
+    }
+    CHECK(b, reg_read(b, kTraceCtrl), 1u);
+    // Masked code: recorded, neither reported nor freezing, still blocked.
+    reg_write(b, kTraceCtrl, 0x1);
+    reg_write(b, kFaultStatus, 0x3F);
+    reg_write(b, kFaultCount, 0);
+    reg_write(b, kFaultMask, 0x3A);
+    CHECK(b, core_granted(b, 0x91, 0x6), 0);
+    CHECK(b, b.out().trace_frozen, 0);
+    CHECK(b, b.out().fault, 0);
+    CHECK(b, reg_read(b, kTraceCtrl), 1u << 8);
+    CHECK(b, (reg_read(b, trace_offset(0, 2)) >> 4) & 0x7, kIllegalBe);
+    CHECK(b, reg_read(b, kFaultStatus), 0);
+    CHECK(b, reg_read(b, kFaultCount), 0);
+    // A refused bring-up request is a fault event but not a record: no freeze.
+    reg_write(b, kFaultMask, 0x3E);
+    Response r = dbg_access(b, b.alias_bit() | 0x5, 0x0, 0);
+    CHECK(b, r.resp, kDecode);
+    CHECK(b, b.out().fault_code, kAlias);
+    CHECK(b, b.out().trace_frozen, 0);
+    CHECK(b, reg_read(b, kTraceCtrl), 1u << 8);
+}
+
+// Fault logger: fev_a before fev_b in one cycle, masking, saturation, longest wait.
+void test_fault_logger() {
+    for (int masked = 0; masked < 2; ++masked) {
+        Bench b(masked ? "two events, fev_a masked" : "two events in one cycle");
+        if (masked) reg_write(b, kFaultMask, 0x3A);
+        b.in.mem_grant = true;
+        const int base = b.cycle;
+        for (int t = 0; t < 4; ++t) {
+            b.dbg(t == 0, b.alias_bit() | 0x21, 0x8, 0);  // fev_b ALIAS in cycle 1
+            b.core(t == 1, 0x22, 0xA);                    // fev_a ILLEGAL_BE in cycle 1
+            b.tick();
+        }
+        CHECK(b, b.out().fault_code, masked ? kAlias : kIllegalBe);
+        CHECK(b, reg_read(b, kFaultInfo),
+              masked ? (kAlias | (1u << 3) | (0x8u << 4)) : (kIllegalBe | (0xAu << 4)));
+        CHECK(b, reg_read(b, kFaultAddr), masked ? (b.alias_bit() | 0x21) : 0x22);
+        CHECK(b, reg_read(b, kFaultTime), uint32_t(base + 1));
+        CHECK(b, reg_read(b, kFaultStatus), masked ? 0x09 : 0x0D);
+        CHECK(b, reg_read(b, kFaultCount), masked ? 1 : 2);
+        // A later fault leaves the first-fault record alone.
+        core_granted(b, 0x23, 0x0);
+        core_granted(b, 0x24, 0x5);
+        CHECK(b, b.out().fault_code, masked ? kAlias : kIllegalBe);
+        CHECK(b, reg_read(b, kFaultAddr), masked ? (b.alias_bit() | 0x21) : 0x22);
+    }
+    {
+        Bench b("fault count saturates");
+        b.core(true, 0x1, 0x6);
+        b.in.mem_grant = true;
+        for (int t = 0; t < 65540; ++t) b.tick();
+        b.core(false);
+        CHECK(b, reg_read(b, kFaultCount), 65535);
+        const int accept_cycle = b.cycle;
+        CHECK(b, reg_read(b, kCycle), uint32_t(accept_cycle + 1));
+    }
+    {
+        Bench b("longest wait");
+        for (int wait : {3, 1}) {
+            b.core(true, 0x5, 0x0);
+            b.in.mem_grant = false;
+            for (int t = 0; t < wait; ++t) b.tick();
+            b.in.mem_grant = true;
+            b.tick();
+            b.core(false);
+        }
+        CHECK(b, reg_read(b, kMaxWait), 3);
+    }
+}
+
+}  // namespace
+
+int main() {
+    test_reset_and_idle();
+    test_granted_access();
+    test_paused_access();
+    {
+        KgParams p;
+        p.protect_top = 16;
+        test_check_codes(p, "default widths");
+        KgParams small;
+        small.addr_w = 12;
+        small.ram_bytes_log2 = 6;
+        small.protect_top = 3;
+        test_check_codes(small, "ADDR_W 12");
+    }
+    test_hold_rule();
+    test_protection_arming();
+    for (int timeout : {8, 256}) {
+        for (int offset : {-1, 0, 1, 1000}) test_core_abort(timeout, timeout + offset, false);
+        test_core_abort(timeout, timeout + 1000, true);
+    }
+    test_core_drop_in_abort_cycle();
+    test_abort_keeps_check_code();
+    for (int offset : {-1, 0, 1}) test_dbg_abort(offset);
+    test_cycle_steal();
+    test_same_word_writes();
+    test_decision_table();
+    test_register_window();
+    test_mask_write_timing();
+    test_trace();
+    test_fault_logger();
+    std::printf("kite_guard model self-test: %d checks, %d failed\n", g_checks, g_failures);
+    return g_failures == 0 ? 0 : 1;
+}
