@@ -32,6 +32,7 @@ all: lint test elab
 # $(1)_VFLAGS (e.g. -G overrides) and $(1)_ARGS from the unit's fragment.
 define UNIT_RULES
 $(BUILD)/unit/$(1)/V$(1): $$($(1)_SRCS) $$($(1)_CPP) rtl/kg_defs.vh
+	@mkdir -p $(BUILD)/unit
 	$(VERILATOR) $(VL_SIM_FLAGS) $(BUILD)/unit/$(1) --top-module $$(or $$($(1)_TOP),$(1)) -o V$(1) \
 		$$($(1)_VFLAGS) $$($(1)_SRCS) $$($(1)_CPP)
 .PHONY: test-$(1)

@@ -698,7 +698,9 @@ oldest first: *i* = 0 is the oldest; an index not below the count reads zero.
 Fault logger (inside ``kg_regs``)
 ---------------------------------
 
-A fault event is *reported* when its code's bit is set in ``FAULT_MASK``.
+A fault event is *reported* when its code's bit is set in ``FAULT_MASK`` as it
+stands in that cycle (a mask write takes effect from the next cycle, for the
+logger and the trace alike).
 Masking stops reporting and freezing, never blocking or the response. At the
 edge ending cycle *t*, writes of cycle *t* act first, then the cycle's reported
 events (``fev_a`` before ``fev_b``):
