@@ -906,8 +906,12 @@ flag. The trace array and the data fields of the held request, the slot and the
 fault record are not reset; nothing reads them before they are written, and the
 register window reads the fault record as zero while ``fault`` is clear.
 
-During reset the combinational core path stays live (a request is checked and
-forwarded as from an empty state); nothing is recorded.
+The reset is an ordinary synchronous one: in the first cycle with ``rst`` high
+the outputs still follow the state from before; from the first reset edge on
+the state is the reset state. The combinational core path stays live during
+reset (a request is checked and forwarded as from an empty state after the
+first reset edge); nothing is recorded, and a bring-up request is not accepted
+at a reset edge.
 
 *Idle*: no memory request of the guard's own (bring-up slot empty), watchdog
 count zero, no data phase pending, response empty, ``fault`` clear, trace empty
