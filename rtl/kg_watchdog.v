@@ -1,0 +1,52 @@
+// Pause watchdog: counts consecutive un-granted memory-port cycles and asks for
+// the abort once the registered count has reached TIMEOUT.
+module kg_watchdog #(
+    parameter integer TIMEOUT = 256
+) (
+    input wire clk,
+    input wire rst,
+    input wire port_req,
+    input wire port_grant,
+    output wire abort_now,
+    output wire [8:0] wait_count
+);
+  `include "kg_defs.vh"
+
+  localparam integer COUNT_W = $clog2(TIMEOUT + 1);
+  localparam [COUNT_W-1:0] COUNT_LIMIT = TIMEOUT[COUNT_W-1:0];
+
+  reg [COUNT_W-1:0] count_reg;
+  reg [COUNT_W-1:0] count_next;
+  wire port_waiting;
+  wire [31:0] count_wide;
+
+  assign port_waiting = port_req & ~port_grant;
+  // From the register alone, so abort_now (and m_mem_req through it) never
+  // depends on this cycle's grant.
+  assign abort_now = (count_reg >= COUNT_LIMIT);
+
+  // The count holds at the limit rather than wrap, since COUNT_W bits hold
+  // TIMEOUT exactly; in the design the abort drops the request and clears it.
+  always @* begin
+    if (!port_waiting) begin
+      count_next = {COUNT_W{1'b0}};
+    end else if (abort_now) begin
+      count_next = count_reg;
+    end else begin
+      count_next = count_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      count_reg <= {COUNT_W{1'b0}};
+    end else begin
+      count_reg <= count_next;
+    end
+  end
+
+  // Saturation acts only for a TIMEOUT above 511, outside the specified range;
+  // within it the count always fits the 9-bit field.
+  assign count_wide = {{(32 - COUNT_W) {1'b0}}, count_reg};
+  assign wait_count = (count_wide > {23'd0, KG_WAIT_MAX}) ? KG_WAIT_MAX : count_wide[8:0];
+endmodule
