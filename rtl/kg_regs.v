@@ -1,0 +1,299 @@
+// Register window of the bring-up port: identity and configuration, fault
+// logger (first fault, sticky status, count, longest wait), trace control and
+// trace read-out.
+module kg_regs #(
+    parameter integer ADDR_W = 30,
+    parameter integer RAM_BYTES_LOG2 = 13,
+    parameter integer TIMEOUT = 256,
+    parameter integer TRACE_DEPTH = 32,
+    parameter integer PROTECT_TOP = 0
+) (
+    input wire clk,
+    input wire rst,
+    input wire reg_valid,
+    input wire reg_write,
+    input wire [7:0] reg_offset,
+    input wire [31:0] reg_wdata,
+    input wire [38:0] fev_a,
+    input wire [38:0] fev_b,
+    input wire rec_valid,
+    input wire [8:0] rec_wait,
+    input wire protect_armed,
+    input wire [31:0] cycle_count,
+    input wire trace_frozen,
+    input wire [$clog2(TRACE_DEPTH+1)-1:0] trace_count,
+    input wire [31:0] trace_rd_data,
+    output wire [31:0] reg_rdata,
+    output wire reg_decode_err,
+    output wire fault,
+    output wire [2:0] fault_code,
+    output wire [7:0] fault_mask,
+    output wire trace_rearm,
+    output wire trace_freeze,
+    output wire [$clog2(TRACE_DEPTH)-1:0] trace_rd_index,
+    output wire [1:0] trace_rd_word
+);
+  `include "kg_defs.vh"
+
+  localparam integer TIW = $clog2(TRACE_DEPTH);
+  localparam integer TCW = $clog2(TRACE_DEPTH + 1);
+  localparam integer CODE_W = KG_FEV_VALID_BIT - KG_FEV_CODE_LSB;
+  localparam integer FEV_ADDR_W = KG_FEV_OWNER_BIT - KG_FEV_ADDR_LSB;
+  localparam integer FEV_WE_W = KG_FEV_ADDR_LSB - KG_FEV_WE_LSB;
+  // Status and mask bits are indexed by fault code, PROTOCOL up to TIMEOUT.
+  // The shared codes and control bit positions are sized to their fields;
+  // widening them to integer bit indices loses nothing.
+  /* verilator lint_off WIDTHEXPAND */
+  localparam integer CODE_LO = KG_FAULT_PROTOCOL;
+  localparam integer CODE_HI = KG_FAULT_TIMEOUT;
+  localparam integer TRACE_CTRL_REARM_BIT = KG_TRACE_CTRL_REARM_BIT;
+  localparam integer TRACE_CTRL_FREEZE_BIT = KG_TRACE_CTRL_FREEZE_BIT;
+  /* verilator lint_on WIDTHEXPAND */
+  localparam integer COUNT_W = 16;
+
+  // Register field layouts, as in the register table of the specification.
+  localparam integer STATUS_FAULT_BIT = 0;
+  localparam integer INFO_CODE_LSB = 0;
+  localparam integer INFO_OWNER_BIT = 3;
+  localparam integer INFO_WE_LSB = 4;
+  localparam integer CONFIG0_RAM_LSB = 8;
+  localparam integer CONFIG0_DEPTH_LSB = 16;
+  localparam integer PROTECT_ARMED_BIT = 31;
+  localparam integer PROTECT_TOP_W = 31;
+  localparam integer TRACE_CTRL_FROZEN_BIT = 0;
+  localparam integer TRACE_CTRL_COUNT_LSB = 8;
+  localparam integer TRACE_WORD_W = 2;
+  localparam integer TRACE_INDEX_FIELD_W = 6;
+
+  localparam [31:0] CONFIG0_VALUE = (TRACE_DEPTH << CONFIG0_DEPTH_LSB) |
+      (RAM_BYTES_LOG2 << CONFIG0_RAM_LSB) | ADDR_W;
+  localparam [31:0] CONFIG1_VALUE = TIMEOUT;
+  localparam [31:0] PROTECT_TOP_VALUE = PROTECT_TOP;
+  localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
+  localparam [TRACE_INDEX_FIELD_W-1:0] TRACE_ENTRIES = TRACE_DEPTH[TRACE_INDEX_FIELD_W-1:0];
+
+  // Control and status state, all reset.
+  reg fault_reg;
+  reg fault_next;
+  reg [CODE_W-1:0] fault_code_reg;
+  reg [CODE_W-1:0] fault_code_next;
+  reg [CODE_HI:CODE_LO] sticky_reg;
+  reg [CODE_HI:CODE_LO] sticky_next;
+  reg [COUNT_W-1:0] fault_count_reg;
+  reg [COUNT_W-1:0] fault_count_next;
+  reg [KG_REC_WAIT_W-1:0] max_wait_reg;
+  reg [KG_REC_WAIT_W-1:0] max_wait_next;
+  reg [CODE_HI:CODE_LO] mask_reg;
+  reg [CODE_HI:CODE_LO] mask_next;
+
+  // First-fault record: data, read as zero while fault is clear.
+  reg ff_owner_reg;
+  reg ff_owner_next;
+  reg [FEV_WE_W-1:0] ff_we_reg;
+  reg [FEV_WE_W-1:0] ff_we_next;
+  reg [FEV_ADDR_W-1:0] ff_addr_reg;
+  reg [FEV_ADDR_W-1:0] ff_addr_next;
+  reg [31:0] ff_time_reg;
+  reg [31:0] ff_time_next;
+
+  wire [7:0] mask_by_code;
+  wire fev_a_reported;
+  wire fev_b_reported;
+  wire [CODE_W-1:0] fev_a_code;
+  wire [CODE_W-1:0] fev_b_code;
+  wire [7:0] trace_rel;
+  wire trace_hit;
+  wire reg_wr;
+  wire wr_fault_status;
+  wire wr_fault_count;
+  wire wr_max_wait;
+  wire wr_fault_mask;
+  wire wr_trace_ctrl;
+  wire [COUNT_W:0] fault_count_sum;
+  reg [31:0] read_value;
+  reg offset_mapped;
+
+  // Only the defined low fields of a write carry meaning.
+  wire unused_wdata = &{1'b0, reg_wdata[31:CODE_HI+1]};
+
+  assign mask_by_code = {{(8 - CODE_HI - 1) {1'b0}}, mask_reg, {CODE_LO{1'b0}}};
+
+  // Trace entries start at the trace base, four words per entry; entries at or
+  // above TRACE_DEPTH are unmapped.
+  assign trace_rel = reg_offset - KG_REG_TRACE_BASE;
+  assign trace_hit = (reg_offset >= KG_REG_TRACE_BASE) &
+      (trace_rel[TRACE_WORD_W+:TRACE_INDEX_FIELD_W] < TRACE_ENTRIES);
+  assign trace_rd_index = trace_rel[TRACE_WORD_W+:TIW];
+  assign trace_rd_word = trace_rel[TRACE_WORD_W-1:0];
+
+  always @* begin
+    offset_mapped = 1'b1;
+    read_value = 32'd0;
+    case (reg_offset)
+      KG_REG_ID: read_value = KG_ID_VALUE;
+      KG_REG_CONFIG0: read_value = CONFIG0_VALUE;
+      KG_REG_CONFIG1: read_value = CONFIG1_VALUE;
+      KG_REG_PROTECT: begin
+        read_value[PROTECT_TOP_W-1:0] = PROTECT_TOP_VALUE[PROTECT_TOP_W-1:0];
+        read_value[PROTECT_ARMED_BIT] = protect_armed;
+      end
+      KG_REG_FAULT_STATUS: begin
+        read_value[STATUS_FAULT_BIT] = fault_reg;
+        read_value[CODE_HI:CODE_LO]  = sticky_reg;
+      end
+      KG_REG_FAULT_INFO: begin
+        if (fault_reg) begin
+          read_value[INFO_CODE_LSB+:CODE_W] = fault_code_reg;
+          read_value[INFO_OWNER_BIT] = ff_owner_reg;
+          read_value[INFO_WE_LSB+:FEV_WE_W] = ff_we_reg;
+        end
+      end
+      KG_REG_FAULT_ADDR: begin
+        if (fault_reg) begin
+          read_value[FEV_ADDR_W-1:0] = ff_addr_reg;
+        end
+      end
+      KG_REG_FAULT_TIME: begin
+        if (fault_reg) begin
+          read_value = ff_time_reg;
+        end
+      end
+      KG_REG_FAULT_COUNT: read_value[COUNT_W-1:0] = fault_count_reg;
+      KG_REG_MAX_WAIT: read_value[KG_REC_WAIT_W-1:0] = max_wait_reg;
+      KG_REG_FAULT_MASK: read_value[7:0] = mask_by_code;
+      KG_REG_TRACE_CTRL: begin
+        read_value[TRACE_CTRL_FROZEN_BIT] = trace_frozen;
+        read_value[TRACE_CTRL_COUNT_LSB+:TCW] = trace_count;
+      end
+      KG_REG_CYCLE: read_value = cycle_count;
+      default: begin
+        if (trace_hit) begin
+          read_value = trace_rd_data;
+        end else begin
+          offset_mapped = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  assign reg_rdata = reg_valid ? read_value : 32'd0;
+  assign reg_decode_err = reg_valid & ~offset_mapped;
+
+  assign reg_wr = reg_valid & reg_write;
+  assign wr_fault_status = reg_wr & (reg_offset == KG_REG_FAULT_STATUS);
+  assign wr_fault_count = reg_wr & (reg_offset == KG_REG_FAULT_COUNT);
+  assign wr_max_wait = reg_wr & (reg_offset == KG_REG_MAX_WAIT);
+  assign wr_fault_mask = reg_wr & (reg_offset == KG_REG_FAULT_MASK);
+  assign wr_trace_ctrl = reg_wr & (reg_offset == KG_REG_TRACE_CTRL);
+
+  assign trace_rearm = wr_trace_ctrl & reg_wdata[TRACE_CTRL_REARM_BIT];
+  assign trace_freeze = wr_trace_ctrl & reg_wdata[TRACE_CTRL_FREEZE_BIT];
+
+  // The mask in force this cycle (the registered one) decides reporting, the
+  // same mask the trace uses to freeze, so log and trace always agree.
+  assign fev_a_code = fev_a[KG_FEV_CODE_LSB+:CODE_W];
+  assign fev_b_code = fev_b[KG_FEV_CODE_LSB+:CODE_W];
+  assign fev_a_reported = fev_a[KG_FEV_VALID_BIT] & mask_by_code[fev_a_code];
+  assign fev_b_reported = fev_b[KG_FEV_VALID_BIT] & mask_by_code[fev_b_code];
+
+  // Writes of the cycle act first, so a clear and a new event in one cycle
+  // leave the new event recorded.
+  assign fault_count_sum = (wr_fault_count ? {(COUNT_W + 1) {1'b0}} : {1'b0, fault_count_reg}) +
+      {{COUNT_W{1'b0}}, fev_a_reported} + {{COUNT_W{1'b0}}, fev_b_reported};
+
+  always @* begin : fault_logger
+    reg [CODE_W-1:0] code_index;
+    fault_next = fault_reg;
+    fault_code_next = fault_code_reg;
+    sticky_next = sticky_reg;
+    max_wait_next = max_wait_reg;
+    mask_next = mask_reg;
+    ff_owner_next = ff_owner_reg;
+    ff_we_next = ff_we_reg;
+    ff_addr_next = ff_addr_reg;
+    ff_time_next = ff_time_reg;
+
+    if (wr_fault_status) begin
+      if (reg_wdata[STATUS_FAULT_BIT]) begin
+        fault_next = 1'b0;
+        fault_code_next = KG_FAULT_NONE;
+      end
+      sticky_next = sticky_reg & ~reg_wdata[CODE_HI:CODE_LO];
+    end
+    if (wr_max_wait) begin
+      max_wait_next = {KG_REC_WAIT_W{1'b0}};
+    end
+    if (wr_fault_mask) begin
+      mask_next = reg_wdata[CODE_HI:CODE_LO];
+    end
+
+    // First fault: fev_a before fev_b.
+    if (!fault_next) begin
+      if (fev_a_reported) begin
+        fault_next = 1'b1;
+        fault_code_next = fev_a_code;
+        ff_owner_next = fev_a[KG_FEV_OWNER_BIT];
+        ff_we_next = fev_a[KG_FEV_WE_LSB+:FEV_WE_W];
+        ff_addr_next = fev_a[KG_FEV_ADDR_LSB+:FEV_ADDR_W];
+        ff_time_next = cycle_count;
+      end else if (fev_b_reported) begin
+        fault_next = 1'b1;
+        fault_code_next = fev_b_code;
+        ff_owner_next = fev_b[KG_FEV_OWNER_BIT];
+        ff_we_next = fev_b[KG_FEV_WE_LSB+:FEV_WE_W];
+        ff_addr_next = fev_b[KG_FEV_ADDR_LSB+:FEV_ADDR_W];
+        ff_time_next = cycle_count;
+      end
+    end
+
+    for (
+        code_index = KG_FAULT_PROTOCOL;
+        code_index <= KG_FAULT_TIMEOUT;
+        code_index = code_index + 1'b1
+    ) begin
+      if ((fev_a_reported & (fev_a_code == code_index)) |
+          (fev_b_reported & (fev_b_code == code_index))) begin
+        sticky_next[code_index] = 1'b1;
+      end
+    end
+
+    if (fault_count_sum[COUNT_W]) begin
+      fault_count_next = COUNT_MAX;
+    end else begin
+      fault_count_next = fault_count_sum[COUNT_W-1:0];
+    end
+
+    if (rec_valid & (rec_wait > max_wait_next)) begin
+      max_wait_next = rec_wait;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fault_reg <= 1'b0;
+      fault_code_reg <= KG_FAULT_NONE;
+      sticky_reg <= {(CODE_HI - CODE_LO + 1) {1'b0}};
+      fault_count_reg <= {COUNT_W{1'b0}};
+      max_wait_reg <= {KG_REC_WAIT_W{1'b0}};
+      mask_reg <= KG_FAULT_MASK_RESET[CODE_HI:CODE_LO];
+    end else begin
+      fault_reg <= fault_next;
+      fault_code_reg <= fault_code_next;
+      sticky_reg <= sticky_next;
+      fault_count_reg <= fault_count_next;
+      max_wait_reg <= max_wait_next;
+      mask_reg <= mask_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    ff_owner_reg <= ff_owner_next;
+    ff_we_reg <= ff_we_next;
+    ff_addr_reg <= ff_addr_next;
+    ff_time_reg <= ff_time_next;
+  end
+
+  assign fault = fault_reg;
+  assign fault_code = fault_code_reg;
+  assign fault_mask = mask_by_code;
+endmodule
