@@ -661,7 +661,8 @@ Fault event, 39 bits (``fev_*``):
    * - 38
      - valid
 
-Two fault events can occur in one cycle: ``fev_a``, built in the top level from
+All fields of a fault event are zero while it is not valid. Two fault events
+can occur in one cycle: ``fev_a``, built in the top level from
 a transaction record with a non-zero code, and ``fev_b``, from a refused
 bring-up request. They are taken in that order.
 
