@@ -62,8 +62,11 @@ module kg_regs #(
   localparam integer PROTECT_TOP_W = 31;
   localparam integer TRACE_CTRL_FROZEN_BIT = 0;
   localparam integer TRACE_CTRL_COUNT_LSB = 8;
+  localparam integer REG_OFFSET_W = 8;
+  localparam integer MASK_W = 8;
+  // A trace offset above the base is entry index and word, four words an entry.
   localparam integer TRACE_WORD_W = 2;
-  localparam integer TRACE_INDEX_FIELD_W = 6;
+  localparam integer TRACE_INDEX_FIELD_W = REG_OFFSET_W - TRACE_WORD_W;
 
   localparam [31:0] CONFIG0_VALUE = (TRACE_DEPTH << CONFIG0_DEPTH_LSB) |
       (RAM_BYTES_LOG2 << CONFIG0_RAM_LSB) | ADDR_W;
@@ -96,12 +99,12 @@ module kg_regs #(
   reg [31:0] ff_time_reg;
   reg [31:0] ff_time_next;
 
-  wire [7:0] mask_by_code;
+  wire [MASK_W-1:0] mask_by_code;
   wire fev_a_reported;
   wire fev_b_reported;
   wire [CODE_W-1:0] fev_a_code;
   wire [CODE_W-1:0] fev_b_code;
-  wire [7:0] trace_rel;
+  wire [REG_OFFSET_W-1:0] trace_rel;
   wire trace_hit;
   wire reg_wr;
   wire wr_fault_status;
@@ -116,7 +119,7 @@ module kg_regs #(
   // Only the defined low fields of a write carry meaning.
   wire unused_wdata = &{1'b0, reg_wdata[31:CODE_HI+1]};
 
-  assign mask_by_code = {{(8 - CODE_HI - 1) {1'b0}}, mask_reg, {CODE_LO{1'b0}}};
+  assign mask_by_code = {{(MASK_W - CODE_HI - 1) {1'b0}}, mask_reg, {CODE_LO{1'b0}}};
 
   // Trace entries start at the trace base, four words per entry; entries at or
   // above TRACE_DEPTH are unmapped.
@@ -160,7 +163,7 @@ module kg_regs #(
       end
       KG_REG_FAULT_COUNT: read_value[COUNT_W-1:0] = fault_count_reg;
       KG_REG_MAX_WAIT: read_value[KG_REC_WAIT_W-1:0] = max_wait_reg;
-      KG_REG_FAULT_MASK: read_value[7:0] = mask_by_code;
+      KG_REG_FAULT_MASK: read_value[MASK_W-1:0] = mask_by_code;
       KG_REG_TRACE_CTRL: begin
         read_value[TRACE_CTRL_FROZEN_BIT] = trace_frozen;
         read_value[TRACE_CTRL_COUNT_LSB+:TCW] = trace_count;
