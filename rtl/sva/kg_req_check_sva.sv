@@ -1,0 +1,188 @@
+// Bound checker for kg_req_check, from the specification's Hold rule and once-per-request section.
+// A shadow of the paused request and the drop-pending flag predicts every checked-request field.
+module kg_req_check_sva #(
+    parameter integer ADDR_W = 30,
+    parameter integer RAM_BYTES_LOG2 = 13,
+    parameter integer PROTECT_TOP = 0
+) (
+    input wire clk,
+    input wire rst,
+    input wire s_core_req,
+    input wire [ADDR_W-1:0] s_core_addr_next,
+    input wire [3:0] s_core_we_next,
+    input wire [31:0] s_core_wdata,
+    input wire core_grant,
+    input wire protect_armed,
+    input wire creq_valid,
+    input wire [ADDR_W-1:0] creq_addr,
+    input wire [3:0] creq_we,
+    input wire [3:0] creq_we_orig,
+    input wire [31:0] creq_wdata,
+    input wire [2:0] creq_code,
+    input wire creq_first,
+    input wire creq_hold_break
+);
+  `include "kg_defs.vh"
+
+  localparam integer RamWordsW = RAM_BYTES_LOG2 - 2;
+
+  function automatic logic legal_we(input logic [3:0] enables);
+    case (enables)
+      4'b0000, 4'b0001, 4'b0010, 4'b0100, 4'b1000, 4'b0011, 4'b1100, 4'b1111: legal_we = 1'b1;
+      default: legal_we = 1'b0;
+    endcase
+  endfunction
+
+  // Simulation-only checker state: the shadow model is valid from the first reset edge, so this
+  // one flag needs a known power-up value; the unit's own state never relies on one.
+  /* verilator lint_off PROCASSINIT */
+  logic seen_reset_reg = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  always_ff @(posedge clk) if (rst) seen_reset_reg <= 1'b1;
+
+  // Shadow of the registered hold state.
+  logic paused_reg;
+  logic drop_pending_reg;
+  logic [ADDR_W-1:0] held_addr_reg;
+  logic [3:0] held_we_reg;
+  logic [2:0] held_code_reg;
+
+  logic model_alias;
+  logic model_protected;
+  logic [2:0] model_class_code;
+  logic model_continuation;
+  logic model_hold_break;
+  logic model_first;
+  logic [2:0] model_code;
+
+  always_comb begin
+    model_alias = (s_core_addr_next[ADDR_W-1-:3] == KG_WINDOW_RAM)
+        && (s_core_addr_next[ADDR_W-4:RamWordsW] != '0);
+    // With the default PROTECT_TOP of 0 the bound compare is constant false by design.
+    /* verilator lint_off UNSIGNED */
+    model_protected = (s_core_addr_next[ADDR_W-1-:3] == KG_WINDOW_RAM)
+        && (s_core_we_next != 4'b0000) && protect_armed
+        && (32'(s_core_addr_next[RamWordsW-1:0]) < PROTECT_TOP);
+    /* verilator lint_on UNSIGNED */
+    if (!legal_we(s_core_we_next)) model_class_code = KG_FAULT_ILLEGAL_BE;
+    else if (model_alias) model_class_code = KG_FAULT_ALIAS;
+    else if (model_protected) model_class_code = KG_FAULT_PROTECTED;
+    else model_class_code = KG_FAULT_NONE;
+    model_continuation = paused_reg && s_core_req && (s_core_addr_next == held_addr_reg)
+        && (s_core_we_next == held_we_reg);
+    model_hold_break = paused_reg && !model_continuation;
+    model_first = s_core_req && !model_continuation;
+    if (model_continuation) model_code = held_code_reg;
+    else if (model_hold_break || drop_pending_reg) model_code = KG_FAULT_PROTOCOL;
+    else model_code = model_class_code;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      paused_reg <= 1'b0;
+      drop_pending_reg <= 1'b0;
+    end else begin
+      paused_reg <= s_core_req && !core_grant;
+      if (model_hold_break && !s_core_req) drop_pending_reg <= 1'b1;
+      else if (s_core_req) drop_pending_reg <= 1'b0;
+    end
+    if (s_core_req && !core_grant) begin
+      held_addr_reg <= s_core_addr_next;
+      held_we_reg   <= s_core_we_next;
+      held_code_reg <= model_code;
+    end
+  end
+
+  // The combinational path is live in reset too, so the write-safety rules hold in every cycle.
+  a_req_check_we_legal :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg) legal_we(creq_we))
+  else $error("req_check: creq_we carries illegal enable pattern %b", creq_we);
+
+  a_req_check_no_alias_write :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg)
+      (s_core_req && model_alias) |-> (creq_we == 4'b0000))
+  else
+    $error(
+        "req_check: write enables %b forwarded on an aliased address %h", creq_we, s_core_addr_next
+    );
+
+  // A continuation keeps the code of its first cycle, so only a first cycle is judged afresh.
+  a_req_check_no_protected_write :
+  assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
+      (model_first && model_protected) |-> (creq_we == 4'b0000))
+  else
+    $error(
+        "req_check: write enables %b forwarded into the protected region at %h",
+        creq_we,
+        s_core_addr_next
+    );
+
+  a_req_check_we_sanitized :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg)
+      s_core_req |-> (creq_we == ((creq_code == KG_FAULT_NONE) ? s_core_we_next : 4'b0000)))
+  else $error("req_check: creq_we %b does not follow code %0d", creq_we, creq_code);
+
+  a_req_check_continuation_code :
+  assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
+      model_continuation |-> (creq_code == held_code_reg))
+  else $error("req_check: continuation changed the held code %0d to %0d", held_code_reg, creq_code);
+
+  a_req_check_code :
+  assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
+      s_core_req |-> (creq_code == model_code))
+  else $error("req_check: creq_code %0d, expected %0d", creq_code, model_code);
+
+  a_req_check_first :
+  assert property (@(posedge clk) disable iff (rst || !seen_reset_reg) creq_first == model_first)
+  else $error("req_check: creq_first %b, expected %b", creq_first, model_first);
+
+  // Model-free form: a paused request presented again unchanged is not a new request.
+  a_req_check_one_first_per_request :
+  assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
+      (s_core_req && !core_grant) ##1 (s_core_req && $stable(
+      s_core_addr_next
+  ) && $stable(
+      s_core_we_next
+  )) |-> !creq_first)
+  else $error("req_check: second first cycle for one paused request");
+
+  a_req_check_hold_break :
+  assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
+      creq_hold_break == model_hold_break)
+  else $error("req_check: creq_hold_break %b, expected %b", creq_hold_break, model_hold_break);
+
+  a_req_check_passthrough :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg)
+      (creq_valid == s_core_req) && (creq_addr == s_core_addr_next)
+      && (creq_we_orig == s_core_we_next) && (creq_wdata == s_core_wdata))
+  else $error("req_check: checked request does not carry the core request unchanged");
+
+  c_req_check_drop_charged :
+  cover property (@(posedge clk) disable iff (rst) s_core_req && drop_pending_reg);
+  c_req_check_protect_during_pause :
+  cover property (@(posedge clk) disable iff (rst) model_continuation && model_protected);
+
+endmodule
+
+bind kg_req_check kg_req_check_sva #(
+    .ADDR_W(ADDR_W),
+    .RAM_BYTES_LOG2(RAM_BYTES_LOG2),
+    .PROTECT_TOP(PROTECT_TOP)
+) u_kg_req_check_sva (
+    .clk(clk),
+    .rst(rst),
+    .s_core_req(s_core_req),
+    .s_core_addr_next(s_core_addr_next),
+    .s_core_we_next(s_core_we_next),
+    .s_core_wdata(s_core_wdata),
+    .core_grant(core_grant),
+    .protect_armed(protect_armed),
+    .creq_valid(creq_valid),
+    .creq_addr(creq_addr),
+    .creq_we(creq_we),
+    .creq_we_orig(creq_we_orig),
+    .creq_wdata(creq_wdata),
+    .creq_code(creq_code),
+    .creq_first(creq_first),
+    .creq_hold_break(creq_hold_break)
+);
