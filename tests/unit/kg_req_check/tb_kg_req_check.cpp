@@ -1,0 +1,402 @@
+// kg_req_check unit test: hold rule, once-per-request code and zero-latency checking of the
+// core request, directed and random with resets in operation, against an independent model
+// written from the specification (Hold rule and once-per-request, Internal buses).
+#include <cstdint>
+#include <cstdio>
+#include <memory>
+#include <random>
+
+#include "Vkg_req_check.h"
+#include "verilated.h"
+
+#ifndef TB_ADDR_W
+#define TB_ADDR_W 30
+#endif
+#ifndef TB_RAM_BYTES_LOG2
+#define TB_RAM_BYTES_LOG2 13
+#endif
+#ifndef TB_PROTECT_TOP
+#define TB_PROTECT_TOP 0
+#endif
+
+namespace {
+
+constexpr int kAddrW = TB_ADDR_W;
+constexpr int kRamWordsW = TB_RAM_BYTES_LOG2 - 2;
+constexpr uint32_t kProtectTop = TB_PROTECT_TOP;
+constexpr uint32_t kAddrMask = (1u << kAddrW) - 1u;
+constexpr uint32_t kWordMask = (1u << kRamWordsW) - 1u;
+constexpr int kWindowLsb = kAddrW - 3;
+
+// Check fault codes, numbered as in the specification's check fault table.
+constexpr uint32_t kCodeNone = 0;
+constexpr uint32_t kCodeProtocol = 1;
+constexpr uint32_t kCodeIllegalBe = 2;
+constexpr uint32_t kCodeAlias = 3;
+constexpr uint32_t kCodeProtected = 4;
+
+uint32_t classify_code(uint32_t addr, uint32_t we, bool armed) {
+  const bool legal = we == 0x0 || we == 0x1 || we == 0x2 || we == 0x4 || we == 0x8 ||
+                     we == 0x3 || we == 0xC || we == 0xF;
+  const bool in_ram = ((addr >> kWindowLsb) & 0x7u) == 0;
+  const uint32_t alias_field = (addr >> kRamWordsW) & ((1u << (kWindowLsb - kRamWordsW)) - 1u);
+  if (!legal) return kCodeIllegalBe;
+  if (in_ram && alias_field != 0) return kCodeAlias;
+  if (in_ram && we != 0 && armed && (addr & kWordMask) < kProtectTop) return kCodeProtected;
+  return kCodeNone;
+}
+
+struct Inputs {
+  bool rst = true;
+  bool req = false;
+  uint32_t addr = 0;
+  uint32_t we = 0;
+  uint32_t wdata = 0;
+  bool grant = false;
+  bool armed = false;
+};
+
+struct Outputs {
+  uint32_t valid, addr, we, we_orig, wdata, code, first, hold_break;
+};
+
+// Registered state of the checker as the specification describes it.
+struct CheckModel {
+  bool paused = false;
+  bool drop_pending = false;
+  uint32_t held_addr = 0;
+  uint32_t held_we = 0;
+  uint32_t held_code = 0;
+
+  Outputs eval(const Inputs& in) const {
+    const bool continuation = paused && in.req && in.addr == held_addr && in.we == held_we;
+    const bool hold_break = paused && !continuation;
+    Outputs out{};
+    out.valid = in.req;
+    out.addr = in.addr;
+    out.we_orig = in.we;
+    out.wdata = in.wdata;
+    out.first = in.req && !continuation;
+    out.hold_break = hold_break;
+    if (continuation) {
+      out.code = held_code;
+    } else if (hold_break || drop_pending) {
+      out.code = kCodeProtocol;
+    } else {
+      out.code = classify_code(in.addr, in.we, in.armed);
+    }
+    out.we = out.code == kCodeNone ? in.we : 0;
+    return out;
+  }
+
+  void edge(const Inputs& in) {
+    const Outputs out = eval(in);
+    if (in.rst) {
+      paused = false;
+      drop_pending = false;
+      return;
+    }
+    if (in.req && !in.grant) {
+      held_addr = in.addr;
+      held_we = in.we;
+      held_code = out.code;
+    }
+    paused = in.req && !in.grant;
+    if (out.hold_break && !in.req) {
+      drop_pending = true;
+    } else if (in.req) {
+      drop_pending = false;
+    }
+  }
+};
+
+class Bench {
+ public:
+  explicit Bench(VerilatedContext* context) : dut_(new Vkg_req_check{context}) {
+    dut_->clk = 0;
+  }
+  ~Bench() { dut_->final(); }
+
+  // One clock cycle: drive, compare every output with the model, then the rising edge.
+  Outputs cycle(const Inputs& in) {
+    drive(in);
+    dut_->core_grant = !in.grant;
+    dut_->eval();
+    const Outputs other_grant = sample();
+    dut_->core_grant = in.grant;
+    dut_->eval();
+    const Outputs actual = sample();
+    const Outputs expected = model_.eval(in);
+    if (checking_) {
+      // Reset acts at the edge: in the first reset cycle the outputs still follow the old state.
+      compare(expected, actual, in.req, "");
+      compare(actual, other_grant, true, " (core_grant toggled in-cycle)");
+      if (expected.first) ++firsts_;
+      if (expected.hold_break) ++hold_breaks_;
+      if (expected.valid && expected.code == kCodeProtocol) ++protocol_codes_;
+    }
+    model_.edge(in);
+    if (in.rst) checking_ = true;
+    dut_->clk = 1;
+    dut_->eval();
+    dut_->clk = 0;
+    dut_->eval();
+    ++cycle_;
+    return expected;
+  }
+
+  // A directed expectation on the value just compared, independent of the model.
+  void expect(const char* what, uint32_t expected, uint32_t actual) {
+    if (expected == actual) return;
+    report(what, expected, actual, " (directed)");
+  }
+
+  long errors() const { return errors_; }
+  long cycles() const { return cycle_; }
+  long firsts() const { return firsts_; }
+  long hold_breaks() const { return hold_breaks_; }
+  long protocol_codes() const { return protocol_codes_; }
+  const Outputs& last() const { return last_; }
+
+ private:
+  void drive(const Inputs& in) {
+    dut_->rst = in.rst;
+    dut_->s_core_req = in.req;
+    dut_->s_core_addr_next = in.addr;
+    dut_->s_core_we_next = in.we;
+    dut_->s_core_wdata = in.wdata;
+    dut_->protect_armed = in.armed;
+  }
+
+  Outputs sample() {
+    last_ = Outputs{dut_->creq_valid, dut_->creq_addr,  dut_->creq_we,    dut_->creq_we_orig,
+                    dut_->creq_wdata, dut_->creq_code,  dut_->creq_first, dut_->creq_hold_break};
+    return last_;
+  }
+
+  // creq_code and creq_we describe a request, so they are compared only while creq_valid is high.
+  void compare(const Outputs& exp, const Outputs& act, bool valid, const char* note) {
+    check("creq_valid", exp.valid, act.valid, note);
+    check("creq_addr", exp.addr, act.addr, note);
+    check("creq_we_orig", exp.we_orig, act.we_orig, note);
+    check("creq_wdata", exp.wdata, act.wdata, note);
+    check("creq_first", exp.first, act.first, note);
+    check("creq_hold_break", exp.hold_break, act.hold_break, note);
+    if (valid) {
+      check("creq_code", exp.code, act.code, note);
+      check("creq_we", exp.we, act.we, note);
+    }
+  }
+
+  void check(const char* signal, uint32_t expected, uint32_t actual, const char* note) {
+    if (expected != actual) report(signal, expected, actual, note);
+  }
+
+  void report(const char* signal, uint32_t expected, uint32_t actual, const char* note) {
+    if (errors_ < 20) {
+      std::fprintf(stderr, "MISMATCH cycle %ld signal %s expected 0x%x actual 0x%x%s\n", cycle_,
+                   signal, expected, actual, note);
+    }
+    ++errors_;
+  }
+
+  std::unique_ptr<Vkg_req_check> dut_;
+  CheckModel model_;
+  Outputs last_{};
+  bool checking_ = false;
+  long cycle_ = 0;
+  long errors_ = 0;
+  long firsts_ = 0;
+  long hold_breaks_ = 0;
+  long protocol_codes_ = 0;
+};
+
+Inputs request(uint32_t addr, uint32_t we, bool grant, bool armed = false) {
+  Inputs in;
+  in.rst = false;
+  in.req = true;
+  in.addr = addr & kAddrMask;
+  in.we = we;
+  in.wdata = 0xA5000000u | addr;
+  in.grant = grant;
+  in.armed = armed;
+  return in;
+}
+
+Inputs idle(bool armed = false) {
+  Inputs in;
+  in.rst = false;
+  in.armed = armed;
+  return in;
+}
+
+void reset(Bench& bench, int cycles) {
+  Inputs in;
+  in.rst = true;
+  for (int step = 0; step < cycles; ++step) bench.cycle(in);
+}
+
+void directed(Bench& bench) {
+  const uint32_t ram_word = 0x10u & kWordMask;
+  const uint32_t other_word = 0x21u & kWordMask;
+  reset(bench, 2);
+
+  // Continuation: paused twice, then granted; the first cycle only once.
+  bench.cycle(request(ram_word, 0xF, false));
+  bench.expect("creq_first on a new request", 1, bench.last().first);
+  bench.cycle(request(ram_word, 0xF, false));
+  bench.expect("creq_first on a continuation", 0, bench.last().first);
+  bench.expect("creq_hold_break on a continuation", 0, bench.last().hold_break);
+  bench.cycle(request(ram_word, 0xF, true));
+  bench.expect("creq_code on a granted continuation", kCodeNone, bench.last().code);
+  // Back-to-back granted requests are each a first cycle.
+  bench.cycle(request(other_word, 0x0, true));
+  bench.expect("creq_first after a grant", 1, bench.last().first);
+  bench.cycle(request(other_word, 0x0, true));
+  bench.expect("creq_first on a repeated granted request", 1, bench.last().first);
+
+  // Hold break by address: the new request carries PROTOCOL and is not written.
+  bench.cycle(request(ram_word, 0x3, false));
+  bench.cycle(request(other_word, 0x3, true));
+  bench.expect("creq_hold_break on an address change", 1, bench.last().hold_break);
+  bench.expect("creq_code after an address change", kCodeProtocol, bench.last().code);
+  bench.expect("creq_we after an address change", 0, bench.last().we);
+  bench.expect("creq_first after an address change", 1, bench.last().first);
+
+  // Hold break by enables, itself paused: the PROTOCOL code is held for its pause.
+  bench.cycle(request(ram_word, 0x1, false));
+  bench.cycle(request(ram_word, 0x8, false));
+  bench.expect("creq_code after an enable change", kCodeProtocol, bench.last().code);
+  bench.cycle(request(ram_word, 0x8, true));
+  bench.expect("creq_code held after a hold break", kCodeProtocol, bench.last().code);
+  bench.expect("creq_hold_break on its continuation", 0, bench.last().hold_break);
+
+  // Write data is not part of the hold rule.
+  bench.cycle(request(ram_word, 0xF, false));
+  Inputs data_change = request(ram_word, 0xF, true);
+  data_change.wdata ^= 0xFFFFu;
+  bench.cycle(data_change);
+  bench.expect("creq_hold_break on a data change", 0, bench.last().hold_break);
+  bench.expect("creq_we on a data change", 0xF, bench.last().we);
+
+  // Hold break by drop: flagged in the drop cycle, charged to the next request.
+  bench.cycle(request(ram_word, 0x0, false));
+  bench.cycle(idle());
+  bench.expect("creq_hold_break on a drop", 1, bench.last().hold_break);
+  bench.cycle(idle());
+  bench.expect("creq_hold_break after a drop", 0, bench.last().hold_break);
+  bench.cycle(request(other_word, 0xC, true));
+  bench.expect("creq_code charged after a drop", kCodeProtocol, bench.last().code);
+  bench.expect("creq_we charged after a drop", 0, bench.last().we);
+  bench.cycle(request(other_word, 0xC, true));
+  bench.expect("creq_code once the drop is charged", kCodeNone, bench.last().code);
+
+  // Zero latency: an illegal write is suppressed in its own first cycle.
+  bench.cycle(request(ram_word, 0x6, true));
+  bench.expect("creq_code for 0110", kCodeIllegalBe, bench.last().code);
+  bench.expect("creq_we for 0110", 0, bench.last().we);
+  bench.cycle(request(ram_word, 0x3, true));
+  bench.expect("creq_we for 0011", 0x3, bench.last().we);
+
+  // An aliased read keeps its ALIAS code through its pause.
+  const uint32_t aliased = (1u << kRamWordsW) | ram_word;
+  bench.cycle(request(aliased, 0x0, false));
+  bench.expect("creq_code for an aliased read", kCodeAlias, bench.last().code);
+  bench.cycle(request(aliased, 0x0, true));
+  bench.expect("creq_code for a paused aliased read", kCodeAlias, bench.last().code);
+
+  if (kProtectTop != 0) {
+    // Protection arming mid-pause does not change the paused request's code.
+    const uint32_t protected_word = 0;
+    bench.cycle(request(protected_word, 0xF, false, false));
+    bench.expect("creq_code before arming", kCodeNone, bench.last().code);
+    bench.cycle(request(protected_word, 0xF, false, true));
+    bench.expect("creq_code when armed mid-pause", kCodeNone, bench.last().code);
+    bench.expect("creq_we when armed mid-pause", 0xF, bench.last().we);
+    bench.cycle(request(protected_word, 0xF, true, true));
+    bench.expect("creq_we granted after arming", 0xF, bench.last().we);
+    bench.cycle(request(protected_word, 0xF, true, true));
+    bench.expect("creq_code for the next armed write", kCodeProtected, bench.last().code);
+    bench.expect("creq_we for the next armed write", 0, bench.last().we);
+    // A protected write paused keeps PROTECTED even if the armed input falls.
+    bench.cycle(request(protected_word, 0x1, false, true));
+    bench.cycle(request(protected_word, 0x1, true, false));
+    bench.expect("creq_code held PROTECTED", kCodeProtected, bench.last().code);
+    // A protected read is not a fault.
+    bench.cycle(request(protected_word, 0x0, true, true));
+    bench.expect("creq_code for an armed read", kCodeNone, bench.last().code);
+  }
+
+  // Reset in a pause and with a drop pending: the next request starts clean.
+  bench.cycle(request(ram_word, 0xF, false));
+  reset(bench, 1);
+  bench.cycle(request(other_word, 0xF, true));
+  bench.expect("creq_hold_break after reset in a pause", 0, bench.last().hold_break);
+  bench.expect("creq_code after reset in a pause", kCodeNone, bench.last().code);
+  bench.cycle(request(ram_word, 0xF, false));
+  bench.cycle(idle());
+  reset(bench, 2);
+  bench.cycle(request(other_word, 0xF, true));
+  bench.expect("creq_code after reset with a drop pending", kCodeNone, bench.last().code);
+}
+
+// Random core traffic: a core that mostly keeps its hold rule, memory with varying wait.
+void random_traffic(Bench& bench, std::mt19937& rng, long cycles) {
+  Inputs current = idle();
+  bool armed = false;
+  bool last_paused = false;
+  long reset_left = 0;
+  for (long step = 0; step < cycles; ++step) {
+    const uint32_t phase = static_cast<uint32_t>(step / 5000) % 4;
+    const uint32_t grant_percent = phase == 0 ? 90 : phase == 1 ? 50 : phase == 2 ? 15 : 70;
+    if (reset_left == 0 && rng() % 3000 == 0) reset_left = 1 + rng() % 3;
+    if (rng() % 400 == 0) armed = !armed;
+    Inputs in = current;
+    in.rst = reset_left > 0;
+    in.armed = armed;
+    const bool keep_hold = last_paused && rng() % 100 < 85;
+    if (!keep_hold) {
+      in.req = rng() % 100 < 80;
+      const uint32_t shape = rng() % 8;
+      uint32_t addr = rng() & kAddrMask;
+      if (shape < 4) addr &= kWordMask;
+      if (shape == 4) addr &= ~(7u << kWindowLsb);
+      // Reuse the held address or enables so that near-misses of the hold rule show up.
+      if (last_paused && shape == 5) addr = current.addr;
+      in.addr = addr;
+      in.we = rng() % 4 == 0 ? rng() & 0xFu : (rng() % 2 ? 0x0u : 0xFu);
+      if (last_paused && shape == 6) in.we = current.we;
+    }
+    in.wdata = rng();
+    in.grant = rng() % 100 < grant_percent;
+    bench.cycle(in);
+    last_paused = !in.rst && in.req && !in.grant;
+    current = in;
+    if (reset_left > 0) --reset_left;
+  }
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  Bench bench{context.get()};
+  std::mt19937 rng{0x3c0ffee5u};
+
+  directed(bench);
+  random_traffic(bench, rng, 300000);
+
+  long coverage_holes = 0;
+  if (bench.hold_breaks() < 100 || bench.protocol_codes() < 100 || bench.firsts() < 1000) {
+    std::fprintf(stderr, "COVERAGE too few hold breaks (%ld), PROTOCOL codes (%ld) or firsts (%ld)\n",
+                 bench.hold_breaks(), bench.protocol_codes(), bench.firsts());
+    ++coverage_holes;
+  }
+  const bool failed = bench.errors() != 0 || coverage_holes != 0 || context->gotError();
+  std::printf("kg_req_check (ADDR_W %d, RAM_BYTES_LOG2 %d, PROTECT_TOP %u): %ld cycles, %ld hold "
+              "breaks, %ld mismatches: %s\n",
+              kAddrW, TB_RAM_BYTES_LOG2, kProtectTop, bench.cycles(), bench.hold_breaks(),
+              bench.errors(), failed ? "FAIL" : "PASS");
+  return failed ? 1 : 0;
+}
