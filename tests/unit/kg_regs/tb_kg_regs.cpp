@@ -1,0 +1,626 @@
+// Unit test of kg_regs (register window and fault logger): directed and random accesses and
+// fault events on fixed seeds, every output compared each cycle with a model written from
+// the specification ("Trace, fault logger and registers", "Unit interfaces", "Reset and idle").
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vkg_regs.h"
+#include "verilated.h"
+
+namespace {
+
+// Register window word offsets and values, from the specification's register table.
+constexpr uint32_t kRegId = 0x00;
+constexpr uint32_t kRegConfig0 = 0x01;
+constexpr uint32_t kRegConfig1 = 0x02;
+constexpr uint32_t kRegProtect = 0x03;
+constexpr uint32_t kRegFaultStatus = 0x04;
+constexpr uint32_t kRegFaultInfo = 0x05;
+constexpr uint32_t kRegFaultAddr = 0x06;
+constexpr uint32_t kRegFaultTime = 0x07;
+constexpr uint32_t kRegFaultCount = 0x08;
+constexpr uint32_t kRegMaxWait = 0x09;
+constexpr uint32_t kRegFaultMask = 0x0A;
+constexpr uint32_t kRegTraceCtrl = 0x0B;
+constexpr uint32_t kRegCycle = 0x0C;
+constexpr uint32_t kRegTraceBase = 0x80;
+constexpr uint32_t kTraceWords = 4;
+constexpr uint32_t kTraceDataWords = 3;
+
+constexpr uint32_t kIdValue = 0x4B470001;
+constexpr uint32_t kFaultMaskReset = 0x3E;
+constexpr uint32_t kFaultMaskWritable = 0x3E;
+constexpr uint32_t kStickyBits = 0x3E;
+constexpr uint32_t kFaultBit = 0x1;
+constexpr uint32_t kRearmBit = 0x1;
+constexpr uint32_t kFreezeBit = 0x2;
+constexpr uint32_t kCountMax = 65535;
+constexpr uint32_t kWaitMask = 0x1FF;
+constexpr uint32_t kProtectTopMask = 0x7FFFFFFF;
+constexpr uint32_t kProtectArmedBit = 31;
+
+constexpr uint32_t kCodeProtocol = 1;
+constexpr uint32_t kCodeTimeout = 5;
+
+// Fault event layout, from the specification's fault event table.
+constexpr int kFevAddrLsb = 4;
+constexpr int kFevOwnerBit = 34;
+constexpr int kFevCodeLsb = 35;
+constexpr int kFevValidBit = 38;
+constexpr uint64_t kFevAddrMask = 0x3FFFFFFF;
+
+constexpr int kMaxMismatches = 10;
+
+struct Params {
+  uint32_t addr_w = 30;
+  uint32_t ram_bytes_log2 = 13;
+  uint32_t timeout = 256;
+  uint32_t trace_depth = 32;
+  uint32_t protect_top = 0;
+};
+
+struct FaultEvent {
+  bool valid = false;
+  uint32_t code = 0;
+  uint32_t owner = 0;
+  uint32_t addr = 0;
+  uint32_t we = 0;
+
+  uint64_t pack() const {
+    return (static_cast<uint64_t>(valid) << kFevValidBit) | (static_cast<uint64_t>(code & 0x7) << kFevCodeLsb) |
+           (static_cast<uint64_t>(owner & 1) << kFevOwnerBit) |
+           ((static_cast<uint64_t>(addr) & kFevAddrMask) << kFevAddrLsb) | (we & 0xF);
+  }
+};
+
+struct RegInputs {
+  bool rst = false;
+  bool reg_valid = false;
+  bool reg_write = false;
+  uint32_t reg_offset = 0;
+  uint32_t reg_wdata = 0;
+  FaultEvent fev_a;
+  FaultEvent fev_b;
+  bool rec_valid = false;
+  uint32_t rec_wait = 0;
+  bool protect_armed = false;
+  uint32_t cycle_count = 0;
+  bool trace_frozen = false;
+  uint32_t trace_count = 0;
+};
+
+// Stand-in for kg_trace's read port: fixed content, zero for word 3 and beyond the count.
+struct TraceContent {
+  std::vector<uint32_t> words;
+  uint32_t read(uint32_t index, uint32_t word, uint32_t count) const {
+    if (index >= count || word >= kTraceDataWords) return 0;
+    return words[index * kTraceDataWords + word];
+  }
+};
+
+class RegsModel {
+ public:
+  explicit RegsModel(const Params& params) : params_(params) {}
+
+  bool mapped(uint32_t offset) const {
+    if (offset <= kRegCycle) return true;
+    return offset >= kRegTraceBase && (offset - kRegTraceBase) / kTraceWords < params_.trace_depth;
+  }
+  bool trace_offset(uint32_t offset) const { return offset >= kRegTraceBase && mapped(offset); }
+  uint32_t trace_index(uint32_t offset) const { return (offset - kRegTraceBase) / kTraceWords; }
+  uint32_t trace_word(uint32_t offset) const { return (offset - kRegTraceBase) % kTraceWords; }
+
+  uint32_t read(const RegInputs& in, const TraceContent& trace) const {
+    switch (in.reg_offset) {
+      case kRegId:
+        return kIdValue;
+      case kRegConfig0:
+        return (params_.addr_w & 0xFF) | ((params_.ram_bytes_log2 & 0xFF) << 8) | (params_.trace_depth << 16);
+      case kRegConfig1:
+        return params_.timeout;
+      case kRegProtect:
+        return (params_.protect_top & kProtectTopMask) | (static_cast<uint32_t>(in.protect_armed) << kProtectArmedBit);
+      case kRegFaultStatus:
+        return (fault_ ? kFaultBit : 0) | sticky_;
+      case kRegFaultInfo:
+        return fault_ ? (first_code_ | (first_owner_ << 3) | (first_we_ << 4)) : 0;
+      case kRegFaultAddr:
+        return fault_ ? first_addr_ : 0;
+      case kRegFaultTime:
+        return fault_ ? first_time_ : 0;
+      case kRegFaultCount:
+        return count_;
+      case kRegMaxWait:
+        return max_wait_;
+      case kRegFaultMask:
+        return mask_;
+      case kRegTraceCtrl:
+        return (in.trace_frozen ? 1u : 0u) | (in.trace_count << 8);
+      case kRegCycle:
+        return in.cycle_count;
+      default:
+        return trace.read(trace_index(in.reg_offset), trace_word(in.reg_offset), in.trace_count);
+    }
+  }
+
+  bool fault() const { return fault_; }
+  uint32_t fault_code() const { return fault_ ? first_code_ : 0; }
+  uint32_t fault_mask() const { return mask_; }
+  bool rearm(const RegInputs& in) const { return control_write(in) && (in.reg_wdata & kRearmBit); }
+  bool freeze(const RegInputs& in) const { return control_write(in) && (in.reg_wdata & kFreezeBit); }
+
+  // Returns the number of reported events at this edge.
+  int step(const RegInputs& in) {
+    if (in.rst) {
+      fault_ = false;
+      first_code_ = 0;
+      sticky_ = 0;
+      count_ = 0;
+      max_wait_ = 0;
+      mask_ = kFaultMaskReset;
+      return 0;
+    }
+    const uint32_t mask_before = mask_;
+    if (in.reg_valid && in.reg_write) {
+      switch (in.reg_offset) {
+        case kRegFaultStatus:
+          if (in.reg_wdata & kFaultBit) fault_ = false;
+          sticky_ &= ~(in.reg_wdata & kStickyBits);
+          break;
+        case kRegFaultCount:
+          count_ = 0;
+          break;
+        case kRegMaxWait:
+          max_wait_ = 0;
+          break;
+        case kRegFaultMask:
+          mask_ = in.reg_wdata & kFaultMaskWritable;
+          break;
+        default:
+          break;
+      }
+    }
+    int reported = 0;
+    for (const FaultEvent* event : {&in.fev_a, &in.fev_b}) {
+      if (!event->valid || !((mask_before >> event->code) & 1)) continue;
+      ++reported;
+      if (!fault_) {
+        fault_ = true;
+        first_code_ = event->code;
+        first_owner_ = event->owner;
+        first_addr_ = event->addr;
+        first_we_ = event->we;
+        first_time_ = in.cycle_count;
+      }
+      sticky_ |= 1u << event->code;
+      if (count_ < kCountMax) ++count_;
+    }
+    if (in.rec_valid && (in.rec_wait & kWaitMask) > max_wait_) max_wait_ = in.rec_wait & kWaitMask;
+    return reported;
+  }
+
+  uint32_t count() const { return count_; }
+
+ private:
+  bool control_write(const RegInputs& in) const {
+    return in.reg_valid && in.reg_write && in.reg_offset == kRegTraceCtrl;
+  }
+
+  Params params_;
+  bool fault_ = false;
+  uint32_t first_code_ = 0;
+  uint32_t first_owner_ = 0;
+  uint32_t first_addr_ = 0;
+  uint32_t first_we_ = 0;
+  uint32_t first_time_ = 0;
+  uint32_t sticky_ = 0;
+  uint32_t count_ = 0;
+  uint32_t max_wait_ = 0;
+  uint32_t mask_ = kFaultMaskReset;
+};
+
+struct Coverage {
+  long mapped_reads = 0;
+  long decode_errors = 0;
+  long writes = 0;
+  long read_only_writes = 0;
+  long trace_reads = 0;
+  long two_events = 0;
+  long set_over_clear = 0;
+  long saturated = 0;
+  long resets_in_operation = 0;
+};
+
+class Bench {
+ public:
+  Bench(VerilatedContext* context, const Params& params, uint32_t seed)
+      : top_(new Vkg_regs(context)), params_(params), model_(params), rng_(seed) {
+    trace_.words.resize(params_.trace_depth * kTraceDataWords);
+    refill_trace();
+    cycle_count_ = random();
+  }
+
+  ~Bench() { top_->final(); }
+
+  uint32_t random() { return static_cast<uint32_t>(rng_()); }
+  bool chance(uint32_t percent) { return random() % 100 < percent; }
+
+  void refill_trace() {
+    for (uint32_t& word : trace_.words) word = random() | 1;
+  }
+
+  RegInputs base() {
+    RegInputs in;
+    in.protect_armed = protect_armed_;
+    in.cycle_count = cycle_count_;
+    in.trace_frozen = trace_frozen_;
+    in.trace_count = trace_count_;
+    // Idle access fields carry junk: only reg_valid makes an access.
+    in.reg_write = chance(50);
+    in.reg_offset = random() & 0xFF;
+    in.reg_wdata = random();
+    return in;
+  }
+
+  FaultEvent event(uint32_t code) {
+    FaultEvent fault_event;
+    fault_event.valid = true;
+    fault_event.code = code;
+    fault_event.owner = random() & 1;
+    fault_event.addr = random() & kFevAddrMask;
+    fault_event.we = random() & 0xF;
+    return fault_event;
+  }
+
+  // One clock cycle: drive, settle the trace read port, compare, edge.
+  void cycle(RegInputs in) {
+    if (in.rst) in.reg_valid = false;
+    drive(in);
+    top_->trace_rd_data = 0;
+    top_->clk = 0;
+    top_->eval();
+    top_->trace_rd_data = trace_.read(top_->trace_rd_index, top_->trace_rd_word, in.trace_count);
+    top_->eval();
+    if (checking_) compare(in);
+    note_coverage(in);
+    top_->clk = 1;
+    top_->eval();
+    model_.step(in);
+    if (in.rst) checking_ = true;
+    ++cycle_;
+    ++cycle_count_;
+  }
+
+  void idle(int cycles) {
+    for (int index = 0; index < cycles; ++index) cycle(base());
+  }
+
+  void access(bool write, uint32_t offset, uint32_t wdata) {
+    RegInputs in = base();
+    in.reg_valid = true;
+    in.reg_write = write;
+    in.reg_offset = offset;
+    in.reg_wdata = wdata;
+    cycle(in);
+  }
+
+  void read_all() {
+    for (uint32_t offset = 0; offset < 256; ++offset) access(false, offset, random());
+  }
+
+  void events(const FaultEvent& fev_a, const FaultEvent& fev_b) {
+    RegInputs in = base();
+    in.fev_a = fev_a;
+    in.fev_b = fev_b;
+    cycle(in);
+  }
+
+  void read_fault_record() {
+    for (uint32_t offset = kRegFaultStatus; offset <= kRegMaxWait; ++offset) access(false, offset, 0);
+  }
+
+  void directed() {
+    RegInputs reset_in = base();
+    reset_in.rst = true;
+    reset_in.fev_a = event(2);
+    cycle(reset_in);
+    cycle(reset_in);
+    // Reset values and decode of every offset, twice the trace status.
+    read_all();
+    trace_frozen_ = true;
+    trace_count_ = params_.trace_depth;
+    protect_armed_ = true;
+    read_all();
+    // Writes of all ones and of zero everywhere: read-only offsets ignore them,
+    // unmapped ones have no effect, then everything reads back.
+    for (uint32_t value : {0xFFFFFFFFu, 0x00000000u, 0xA5A5A5A5u}) {
+      for (uint32_t offset = 0; offset < 256; ++offset) {
+        if (offset == kRegTraceCtrl) continue;
+        access(true, offset, value);
+      }
+      read_all();
+    }
+    // FAULT_MASK: only bits 5:1 are held.
+    for (uint32_t value : {0xFFFFFFFFu, 0x0u, 0x14u, 0xC1u, kFaultMaskReset}) {
+      access(true, kRegFaultMask, value);
+      access(false, kRegFaultMask, 0);
+    }
+    // TRACE_CTRL strobes and read-back of the trace status.
+    for (uint32_t value : {0x1u, 0x2u, 0x3u, 0x0u, 0xFFFFFFFCu, 0xFFFFFFFFu}) access(true, kRegTraceCtrl, value);
+    for (uint32_t count = 0; count <= params_.trace_depth; ++count) {
+      trace_count_ = count;
+      trace_frozen_ = count % 2;
+      access(false, kRegTraceCtrl, 0);
+    }
+    // Every trace offset, with the trace partly filled, then full.
+    for (uint32_t count : {params_.trace_depth / 2, params_.trace_depth}) {
+      trace_count_ = count;
+      for (uint32_t offset = kRegTraceBase; offset < 256; ++offset) access(false, offset, 0);
+    }
+    // Fault record zero while fault is clear.
+    read_fault_record();
+    // First fault: fev_a before fev_b in one cycle.
+    events(event(3), event(4));
+    read_fault_record();
+    // Later events only add to status and count, never replace the first fault.
+    events(event(1), FaultEvent());
+    events(FaultEvent(), event(5));
+    read_fault_record();
+    // Clear fault: record reads zero again; sticky bits stay until cleared one by one.
+    access(true, kRegFaultStatus, kFaultBit);
+    read_fault_record();
+    for (uint32_t bit = 1; bit <= kCodeTimeout; ++bit) {
+      access(true, kRegFaultStatus, 1u << bit);
+      access(false, kRegFaultStatus, 0);
+    }
+    // fev_a masked, fev_b reported: fev_b is the first fault.
+    access(true, kRegFaultMask, kFaultMaskReset & ~(1u << 2));
+    events(event(2), event(4));
+    read_fault_record();
+    access(true, kRegFaultMask, kFaultMaskReset);
+    // Set over clear, same cycle: W1C of fault and of sticky bit 4 with an event of code 4.
+    {
+      RegInputs in = base();
+      in.reg_valid = true;
+      in.reg_write = true;
+      in.reg_offset = kRegFaultStatus;
+      in.reg_wdata = 0xFFFFFFFF;
+      in.fev_a = event(4);
+      cycle(in);
+      read_fault_record();
+      // Clearing write of FAULT_COUNT in the cycle of two events: the count is two.
+      in.reg_offset = kRegFaultCount;
+      in.fev_a = event(1);
+      in.fev_b = event(3);
+      cycle(in);
+      read_fault_record();
+      // Clearing write of MAX_WAIT in the cycle of a record: the record's wait stays.
+      in.reg_offset = kRegMaxWait;
+      in.fev_a = FaultEvent();
+      in.fev_b = FaultEvent();
+      in.rec_valid = true;
+      in.rec_wait = 7;
+      cycle(in);
+      read_fault_record();
+    }
+    // Fully masked: nothing is reported.
+    access(true, kRegFaultStatus, 0xFFFFFFFF);
+    access(true, kRegFaultCount, 0);
+    access(true, kRegFaultMask, 0);
+    for (uint32_t code = 1; code <= kCodeTimeout; ++code) events(event(code), event(code));
+    read_fault_record();
+    access(true, kRegFaultMask, kFaultMaskReset);
+    // Longest wait: every record counts, faulting or not; smaller ones do not lower it.
+    for (uint32_t wait : {3u, 200u, 17u, 511u, 0u, 400u}) {
+      RegInputs in = base();
+      in.rec_valid = true;
+      in.rec_wait = wait;
+      cycle(in);
+      access(false, kRegMaxWait, 0);
+    }
+    {
+      RegInputs in = base();
+      in.rec_valid = false;
+      in.rec_wait = kWaitMask;
+      access(true, kRegMaxWait, 0);
+      cycle(in);
+      access(false, kRegMaxWait, 0);
+    }
+    // Count saturation: two reported events a cycle until well past 65535.
+    access(true, kRegFaultCount, 0);
+    for (uint32_t index = 0; index < kCountMax / 2 + 40; ++index) {
+      events(event(1 + random() % kCodeTimeout), event(1 + random() % kCodeTimeout));
+      if (index % 4096 == 0) access(false, kRegFaultCount, 0);
+    }
+    read_fault_record();
+    access(true, kRegFaultCount, 0x12345678);
+    read_fault_record();
+    // Reset in the middle of operation, with writes and events in the reset cycle.
+    events(event(kCodeProtocol), event(2));
+    reset_in.fev_b = event(3);
+    reset_in.rec_valid = true;
+    reset_in.rec_wait = 99;
+    cycle(reset_in);
+    read_all();
+  }
+
+  void random_phase(long cycles) {
+    for (long index = 0; index < cycles && mismatches_ < kMaxMismatches; ++index) {
+      if (chance(2)) protect_armed_ = !protect_armed_;
+      if (chance(3)) trace_frozen_ = !trace_frozen_;
+      if (chance(5)) trace_count_ = random() % (params_.trace_depth + 1);
+      if (chance(1)) refill_trace();
+      if (chance(1)) cycle_count_ = random();
+      RegInputs in = base();
+      in.reg_valid = chance(40);
+      if (in.reg_valid) {
+        const uint32_t pick = random() % 100;
+        if (pick < 55) {
+          in.reg_offset = kRegFaultStatus + random() % (kRegTraceCtrl - kRegFaultStatus + 1);
+        } else if (pick < 70) {
+          in.reg_offset = random() % (kRegCycle + 1);
+        } else if (pick < 90) {
+          in.reg_offset = kRegTraceBase + random() % 0x80;
+        } else {
+          in.reg_offset = random() & 0xFF;
+        }
+        if (in.reg_write && in.reg_offset == kRegFaultMask && chance(70)) {
+          in.reg_wdata = chance(50) ? kFaultMaskReset : in.reg_wdata;
+        }
+        if (in.reg_write && in.reg_offset == kRegFaultStatus && chance(50)) in.reg_wdata &= 0x3F;
+      }
+      // A mask write and a fault event never share a cycle: the specification leaves open
+      // whether that event is reported under the old or the new mask.
+      const bool mask_write = in.reg_valid && in.reg_write && in.reg_offset == kRegFaultMask;
+      if (!mask_write) {
+        if (chance(12)) in.fev_a = event(1 + random() % kCodeTimeout);
+        if (chance(8)) in.fev_b = event(1 + random() % kCodeTimeout);
+      }
+      in.rec_valid = chance(40);
+      in.rec_wait = chance(90) ? random() % 64 : random() & kWaitMask;
+      in.rst = chance(1) && chance(20);
+      cycle(in);
+    }
+  }
+
+  int finish() {
+    std::printf("kg_regs ADDR_W %u RAM_BYTES_LOG2 %u TIMEOUT %u TRACE_DEPTH %u PROTECT_TOP %u: %ld cycles\n",
+                params_.addr_w, params_.ram_bytes_log2, params_.timeout, params_.trace_depth, params_.protect_top,
+                cycle_);
+    std::printf("  mapped reads %ld, decode errors %ld, writes %ld, read-only writes %ld, trace reads %ld,\n"
+                "  cycles with two reported events %ld, set over clear %ld, saturated count %ld, resets %ld\n",
+                coverage_.mapped_reads, coverage_.decode_errors, coverage_.writes, coverage_.read_only_writes,
+                coverage_.trace_reads, coverage_.two_events, coverage_.set_over_clear, coverage_.saturated,
+                coverage_.resets_in_operation);
+    const long required[] = {coverage_.mapped_reads,   coverage_.decode_errors,  coverage_.writes,
+                             coverage_.read_only_writes, coverage_.trace_reads,  coverage_.two_events,
+                             coverage_.set_over_clear, coverage_.saturated,      coverage_.resets_in_operation};
+    for (long hits : required) {
+      if (hits == 0) {
+        std::printf("FAIL: a required case was never exercised\n");
+        return 1;
+      }
+    }
+    if (mismatches_ != 0) {
+      std::printf("FAIL: %ld mismatches\n", mismatches_);
+      return 1;
+    }
+    std::printf("PASS\n");
+    return 0;
+  }
+
+ private:
+  void drive(const RegInputs& in) {
+    top_->rst = in.rst;
+    top_->reg_valid = in.reg_valid;
+    top_->reg_write = in.reg_write;
+    top_->reg_offset = in.reg_offset;
+    top_->reg_wdata = in.reg_wdata;
+    top_->fev_a = in.fev_a.valid ? in.fev_a.pack() : (random() & 0xFFFF) << kFevAddrLsb;
+    top_->fev_b = in.fev_b.valid ? in.fev_b.pack() : (random() & 0xFFFF) << kFevAddrLsb;
+    top_->rec_valid = in.rec_valid;
+    top_->rec_wait = in.rec_wait;
+    top_->protect_armed = in.protect_armed;
+    top_->cycle_count = in.cycle_count;
+    top_->trace_frozen = in.trace_frozen;
+    top_->trace_count = in.trace_count;
+  }
+
+  void check(const char* signal, uint32_t offset, uint64_t expected, uint64_t actual) {
+    if (expected == actual) return;
+    ++mismatches_;
+    if (mismatches_ <= kMaxMismatches) {
+      std::printf("cycle %ld: %s (reg_offset 0x%02x) expected 0x%llx actual 0x%llx\n", cycle_, signal, offset,
+                  static_cast<unsigned long long>(expected), static_cast<unsigned long long>(actual));
+    }
+  }
+
+  // Every output, every cycle; the access outputs while reg_valid is high.
+  void compare(const RegInputs& in) {
+    const uint32_t offset = in.reg_offset;
+    check("fault", offset, model_.fault(), top_->fault);
+    check("fault_code", offset, model_.fault_code(), top_->fault_code);
+    check("fault_mask", offset, model_.fault_mask(), top_->fault_mask);
+    check("trace_rearm", offset, model_.rearm(in), top_->trace_rearm);
+    check("trace_freeze", offset, model_.freeze(in), top_->trace_freeze);
+    if (!in.reg_valid) return;
+    const bool mapped = model_.mapped(offset);
+    check("reg_decode_err", offset, !mapped, top_->reg_decode_err);
+    if (model_.trace_offset(offset)) {
+      check("trace_rd_index", offset, model_.trace_index(offset), top_->trace_rd_index);
+      check("trace_rd_word", offset, model_.trace_word(offset), top_->trace_rd_word);
+    }
+    if (mapped && !in.reg_write) check("reg_rdata", offset, model_.read(in, trace_), top_->reg_rdata);
+  }
+
+  void note_coverage(const RegInputs& in) {
+    if (!checking_) return;
+    if (in.rst) {
+      ++coverage_.resets_in_operation;
+      return;
+    }
+    const uint32_t offset = in.reg_offset;
+    if (in.reg_valid) {
+      const bool mapped = model_.mapped(offset);
+      if (!mapped) ++coverage_.decode_errors;
+      if (mapped && !in.reg_write) ++coverage_.mapped_reads;
+      if (mapped && !in.reg_write && model_.trace_offset(offset)) ++coverage_.trace_reads;
+      if (mapped && in.reg_write) {
+        ++coverage_.writes;
+        const bool writable = offset == kRegFaultStatus || offset == kRegFaultCount || offset == kRegMaxWait ||
+                              offset == kRegFaultMask || offset == kRegTraceCtrl;
+        if (!writable) ++coverage_.read_only_writes;
+      }
+    }
+    const bool reported_a = in.fev_a.valid && ((model_.fault_mask() >> in.fev_a.code) & 1);
+    const bool reported_b = in.fev_b.valid && ((model_.fault_mask() >> in.fev_b.code) & 1);
+    if (reported_a && reported_b) ++coverage_.two_events;
+    if ((reported_a || reported_b) && in.reg_valid && in.reg_write && offset == kRegFaultStatus &&
+        (in.reg_wdata & kFaultBit) && model_.fault())
+      ++coverage_.set_over_clear;
+    if (model_.count() == kCountMax && (reported_a || reported_b)) ++coverage_.saturated;
+  }
+
+  std::unique_ptr<Vkg_regs> top_;
+  Params params_;
+  RegsModel model_;
+  std::mt19937 rng_;
+  TraceContent trace_;
+  bool checking_ = false;
+  long cycle_ = 0;
+  long mismatches_ = 0;
+  Coverage coverage_;
+  bool protect_armed_ = false;
+  bool trace_frozen_ = false;
+  uint32_t trace_count_ = 0;
+  uint32_t cycle_count_ = 0;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  Params params;
+  uint32_t seed = 1;
+  for (int arg = 1; arg + 1 < argc; ++arg) {
+    const std::string name = argv[arg];
+    const uint32_t value = static_cast<uint32_t>(std::strtoul(argv[arg + 1], nullptr, 0));
+    if (name == "--addr-w") params.addr_w = value;
+    if (name == "--ram-bytes-log2") params.ram_bytes_log2 = value;
+    if (name == "--timeout") params.timeout = value;
+    if (name == "--trace-depth") params.trace_depth = value;
+    if (name == "--protect-top") params.protect_top = value;
+    if (name == "--seed") seed = value;
+  }
+  Bench bench(context.get(), params, seed);
+  bench.directed();
+  bench.random_phase(40000);
+  return bench.finish();
+}
