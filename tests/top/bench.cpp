@@ -1,0 +1,284 @@
+// Bench cycle loop. Order in a cycle: inputs and m_mem_rdata, eval, memory grant from
+// m_mem_req/addr/we, eval, compare with the model, clock edge on both.
+#include "bench.h"
+
+#include <cstdio>
+#include <sstream>
+
+#ifndef HARNESS_MODEL_ONLY
+#include "Vkite_guard.h"
+#include "verilated.h"
+#endif
+
+namespace tb {
+
+RunOptions g_run_options;
+
+#ifndef HARNESS_MODEL_ONLY
+class Dut {
+public:
+    Dut(uint64_t seed, bool random_init) : context_(new VerilatedContext()) {
+        context_->randReset(random_init ? g_run_options.rand_reset : 0);
+        // Each bench has its own seed, varied by the run's +verilator+seed+N.
+        context_->randSeed(static_cast<int>((seed * 1000003u + g_run_options.seed) & 0x7FFFFFFF));
+        top_.reset(new Vkite_guard(context_.get(), "top"));
+        top_->clk = 0;
+    }
+    ~Dut() { top_->final(); }
+    KgOutputs eval(const KgInputs& in) {
+        top_->clk = 0;
+        top_->rst = in.rst;
+        top_->boot_done = in.boot_done;
+        top_->s_core_req = in.core_req;
+        top_->s_core_addr_next = in.core_addr;
+        top_->s_core_we_next = in.core_we;
+        top_->s_core_wdata = in.core_wdata;
+        top_->s_dbg_req = in.dbg_req;
+        top_->s_dbg_addr = in.dbg_addr;
+        top_->s_dbg_we = in.dbg_we;
+        top_->s_dbg_wdata = in.dbg_wdata;
+        top_->m_mem_grant = in.mem_grant;
+        top_->m_mem_rdata = in.mem_rdata;
+        top_->eval();
+        KgOutputs out;
+        out.core_grant = top_->s_core_grant;
+        out.core_pause = top_->s_core_pause;
+        out.core_rdata = top_->s_core_rdata;
+        out.dbg_grant = top_->s_dbg_grant;
+        out.dbg_rvalid = top_->s_dbg_rvalid;
+        out.dbg_rdata = top_->s_dbg_rdata;
+        out.dbg_rresp = top_->s_dbg_rresp;
+        out.mem_req = top_->m_mem_req;
+        out.mem_addr = top_->m_mem_addr;
+        out.mem_we = top_->m_mem_we;
+        out.mem_wdata = top_->m_mem_wdata;
+        out.fault = top_->fault;
+        out.fault_code = top_->fault_code;
+        out.trace_frozen = top_->trace_frozen;
+        return out;
+    }
+    void edge() {
+        top_->clk = 1;
+        top_->eval();
+        context_->timeInc(1);
+    }
+
+private:
+    std::unique_ptr<VerilatedContext> context_;
+    std::unique_ptr<Vkite_guard> top_;
+};
+#else
+// Model-only build: a second model instance stands in for the design, so the
+// generators, memory and figures can be run before the RTL exists.
+class Dut {
+public:
+    Dut(uint64_t, bool) : model_(harness_params()) {}
+    KgOutputs eval(const KgInputs& in) { in_ = in; return model_.eval(in); }
+    void edge() { model_.step(in_); }
+
+private:
+    KgModel model_;
+    KgInputs in_;
+};
+#endif
+
+Bench::Bench(const std::string& name, uint64_t seed, bool random_init)
+    : params(harness_params()), model(params), mem(params, seed * 7919 + 1),
+      shadow(ram_words(params)), core(new IdleCore()), name_(name),
+      dut_(new Dut(seed, random_init)) {
+    sync_shadow();
+}
+
+Bench::~Bench() = default;
+
+bool Bench::fail(const std::string& why) {
+    if (error_.empty()) {
+        std::ostringstream text;
+        text << name_ << ": FAIL at cycle " << cycle << ": " << why;
+        error_ = text.str();
+        std::printf("%s\n", error_.c_str());
+    }
+    return false;
+}
+
+void Bench::sync_shadow() {
+    for (uint32_t word = 0; word < shadow.size(); ++word) shadow[word] = mem.read_word(word);
+}
+
+void Bench::load_ram(uint32_t byte_addr, uint32_t value) {
+    mem.write_word(ram_index(params, byte_addr >> 2), value);
+    shadow[ram_index(params, byte_addr >> 2)] = value;
+}
+
+bool Bench::check_shadow() {
+    for (uint32_t word = 0; word < shadow.size(); ++word) {
+        if (shadow[word] != mem.read_word(word)) {
+            char text[160];
+            std::snprintf(text, sizeof text,
+                          "RAM word 0x%03x is 0x%08x, shadow from the model's writes 0x%08x", word,
+                          mem.read_word(word), shadow[word]);
+            return fail(text);
+        }
+    }
+    return true;
+}
+
+void Bench::reset_drivers() {
+    core->on_reset();
+    dbg.on_reset();
+}
+
+bool Bench::compare(const KgOutputs& expected, const KgOutputs& actual) {
+    struct Field {
+        const char* name;
+        uint32_t want;
+        uint32_t got;
+    };
+    const Field fields[] = {
+        {"s_core_grant", expected.core_grant, actual.core_grant},
+        {"s_core_pause", expected.core_pause, actual.core_pause},
+        {"s_core_rdata", expected.core_rdata, actual.core_rdata},
+        {"s_dbg_grant", expected.dbg_grant, actual.dbg_grant},
+        {"s_dbg_rvalid", expected.dbg_rvalid, actual.dbg_rvalid},
+        {"s_dbg_rdata", expected.dbg_rdata, actual.dbg_rdata},
+        {"s_dbg_rresp", expected.dbg_rresp, actual.dbg_rresp},
+        {"m_mem_req", expected.mem_req, actual.mem_req},
+        {"m_mem_addr", expected.mem_addr & addr_mask(params), actual.mem_addr & addr_mask(params)},
+        {"m_mem_we", expected.mem_we & 0xFu, actual.mem_we & 0xFu},
+        {"m_mem_wdata", expected.mem_wdata, actual.mem_wdata},
+        {"fault", expected.fault, actual.fault},
+        {"fault_code", expected.fault_code & 7u, actual.fault_code & 7u},
+        {"trace_frozen", expected.trace_frozen, actual.trace_frozen},
+    };
+    for (const Field& field : fields) {
+        if (field.want != field.got) {
+            char text[200];
+            std::snprintf(text, sizeof text, "%s expected 0x%x (model), actual 0x%x (design)",
+                          field.name, field.want, field.got);
+            return fail(text);
+        }
+    }
+    return true;
+}
+
+// Port rules of the specification, checked on the design independently of the model.
+bool Bench::check_invariants() {
+    if (out.core_pause != (in.core_req && !out.core_grant)) return fail("s_core_pause is not s_core_req & ~s_core_grant");
+    if (out.core_grant && !in.core_req) return fail("s_core_grant high while s_core_req is low");
+    if (!out.mem_req && out.mem_we) return fail("m_mem_we not zero while m_mem_req is low");
+    if (out.mem_req && !legal_enables(out.mem_we)) return fail("illegal pattern on m_mem_we");
+    if (!out.fault && out.fault_code) return fail("fault_code not zero while fault is low");
+    if (!out.dbg_rvalid && (out.dbg_rresp || out.dbg_rdata)) return fail("bring-up response fields not zero without s_dbg_rvalid");
+    if (out.dbg_rvalid && out.dbg_rresp != kRespOkay && out.dbg_rdata) return fail("s_dbg_rdata not zero with a non-OKAY response");
+    return true;
+}
+
+bool Bench::step() {
+    if (failed()) return false;
+    in = KgInputs();
+    in.rst = rst;
+    in.boot_done = boot_done;
+    // Registered outputs of this cycle, for the bring-up host's issue rule.
+    const bool response_now = response_next_ && !rst;
+    dbg.prepare(cycle, response_now);
+    const CoreRequest creq = core->request();
+    in.core_req = creq.valid;
+    in.core_addr = creq.addr & addr_mask(params);
+    in.core_we = creq.we & 0xF;
+    in.core_wdata = creq.wdata;
+    dbg.request(in);
+    in.mem_rdata = mem.rdata();
+    in.mem_grant = false;
+    KgOutputs first = dut_->eval(in);
+    in.mem_grant = mem.grant(first.mem_req, first.mem_addr, first.mem_we, first.mem_wdata);
+    if (grant_hook) {
+        const int forced = grant_hook(first);
+        if (forced >= 0) in.mem_grant = forced != 0;
+    }
+    // Before the first reset edge the guard's state is arbitrary; the memory system is
+    // held in the same power-on reset and performs nothing.
+    if (!compare_on_) in.mem_grant = false;
+    out = dut_->eval(in);
+    model_out = model.eval(in);
+    if (compare_on_ && !compare(model_out, out)) return false;
+    if (compare_on_ && !check_invariants()) return false;
+    if (first.mem_req != out.mem_req || first.mem_addr != out.mem_addr ||
+        first.mem_we != out.mem_we) {
+        return fail("m_mem_req/addr/we changed with m_mem_grant");
+    }
+
+    // Figures, from the design's outputs.
+    if (!rst) {
+        const bool continuation = core_prev_paused_ && in.core_req && core_prev_.addr == in.core_addr &&
+                                  core_prev_.we == in.core_we;
+        if (in.core_req && !continuation) {
+            ++figures.core_requests;
+            figures.core_we_seen |= 1u << in.core_we;
+            if (!legal_enables(in.core_we)) ++figures.illegal_presented;
+        }
+        if (in.core_req && !legal_enables(in.core_we) && out.mem_req && out.mem_we == in.core_we) {
+            figures.illegal_lanes_leaked += __builtin_popcount(in.core_we);
+            ++figures.illegal_leak_cycles;
+        }
+        if (out.mem_req && !legal_enables(out.mem_we)) ++figures.illegal_mem_cycles;
+        if (out.core_pause) ++figures.core_pause_cycles;
+        run_history_.push_back(ungranted_run_);
+        if (out.core_grant && !out.mem_req) {
+            ++figures.core_aborts;
+            figures.abort_hist[ungranted_run_]++;
+        }
+        if (out.dbg_rvalid && out.dbg_rresp == kRespTimeout && run_history_.size() >= 3) {
+            ++figures.dbg_aborts;
+            figures.abort_hist[run_history_[run_history_.size() - 3]]++;
+        }
+        if (run_history_.size() > 16) run_history_.erase(run_history_.begin());
+    }
+    dbg.observe(cycle, out.dbg_rvalid && !rst, out.dbg_rdata, out.dbg_rresp, out.dbg_grant && !rst,
+                out.core_pause);
+    if (!dbg.error.empty()) return fail(dbg.error);
+
+    // Clock edge.
+    dut_->edge();
+    model.step(in);
+    if (model_out.mem_req && in.mem_grant && model_out.mem_we &&
+        in_ram_window(params, model_out.mem_addr)) {
+        uint32_t& word = shadow[ram_index(params, model_out.mem_addr)];
+        for (int lane = 0; lane < 4; ++lane) {
+            if (model_out.mem_we & (1u << lane)) {
+                word = (word & ~(0xFFu << (8 * lane))) | (model_out.mem_wdata & (0xFFu << (8 * lane)));
+            }
+        }
+    }
+    mem.edge(out.mem_req, out.mem_addr, out.mem_we, out.mem_wdata, in.mem_grant);
+    core_prev_paused_ = in.core_req && !out.core_grant;
+    core_prev_ = creq;
+    core_prev_.addr = in.core_addr;
+    core_prev_.we = in.core_we;
+    ungranted_run_ = (out.mem_req && !in.mem_grant) ? ungranted_run_ + 1 : 0;
+    if (rst) {
+        compare_on_ = true;
+        reset_drivers();
+        core_prev_paused_ = false;
+        ungranted_run_ = 0;
+        run_history_.clear();
+    } else {
+        core->edge(out.core_grant, out.core_rdata);
+    }
+    ++cycle;
+    // Registered outputs after the edge, for the next cycle's issue rule.
+    KgInputs hold = in;
+    hold.core_req = false;
+    hold.dbg_req = false;
+    hold.mem_grant = false;
+    response_next_ = dut_->eval(hold).dbg_rvalid;
+    return true;
+}
+
+bool Bench::run(uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles; ++i) {
+        if (!step()) return false;
+    }
+    return true;
+}
+
+}  // namespace tb

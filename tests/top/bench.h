@@ -1,0 +1,97 @@
+// The top-level bench: drives kite_guard and the reference model with the same inputs,
+// compares every output every cycle, and keeps the memory, shadow RAM and figures.
+#pragma once
+#include <cstdint>
+#include <functional>
+#include <map>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "drivers.h"
+#include "kg_model.h"
+#include "mem_model.h"
+#include "tb_common.h"
+
+namespace tb {
+
+class Dut;
+
+// From the run's plusargs: +verilator+rand+reset+M and +verilator+seed+N.
+struct RunOptions {
+    int rand_reset = 2;
+    uint64_t seed = 0;
+};
+extern RunOptions g_run_options;
+
+struct Figures {
+    uint64_t core_requests = 0;          // first cycles of core requests
+    uint64_t illegal_presented = 0;      // core requests with an illegal pattern
+    uint64_t illegal_lanes_leaked = 0;   // lanes of an illegal pattern on m_mem_we with m_mem_req
+    uint64_t illegal_mem_cycles = 0;     // m_mem_req cycles with an illegal m_mem_we
+    uint64_t illegal_leak_cycles = 0;    // cycles an illegal core pattern reached m_mem_we     // m_mem_req cycles with an illegal m_mem_we
+    std::map<uint64_t, uint64_t> abort_hist;   // un-granted cycles before each abort
+    uint64_t core_aborts = 0;
+    uint64_t dbg_aborts = 0;
+    uint64_t core_pause_cycles = 0;
+    uint32_t core_we_seen = 0;           // bit per enable pattern of core requests
+};
+
+class Bench {
+public:
+    Bench(const std::string& name, uint64_t seed, bool random_init = true);
+    ~Bench();
+
+    KgParams params;
+    KgModel model;
+    MemModel mem;
+    std::vector<uint32_t> shadow;
+    std::unique_ptr<CoreDriver> core;
+    DbgHost dbg;
+    bool rst = true;
+    bool boot_done = false;
+    uint64_t cycle = 0;
+    Figures figures;
+    // Optional override of the memory's grant: -1 keeps it, 0 or 1 forces it.
+    std::function<int(const KgOutputs&)> grant_hook;
+    // Last cycle's inputs and outputs, for checks in a test.
+    KgInputs in;
+    KgOutputs out;
+    KgOutputs model_out;
+
+    // One clock cycle; false once a check has failed.
+    bool step();
+    bool run(uint64_t cycles);
+    template <typename Until>
+    bool run_until(uint64_t limit, Until until) {
+        for (uint64_t i = 0; i < limit; ++i) {
+            if (!step()) return false;
+            if (until()) return true;
+        }
+        return fail("timed out waiting for a condition");
+    }
+    bool fail(const std::string& why);
+    bool failed() const { return !error_.empty(); }
+    const std::string& error() const { return error_; }
+    // Copies the whole memory into the shadow (after a back-door load).
+    void sync_shadow();
+    bool check_shadow();
+    void load_ram(uint32_t byte_addr, uint32_t value);
+    // Resets the bench's own view of the traffic (the drivers), at a reset edge.
+    void reset_drivers();
+
+private:
+    bool compare(const KgOutputs& expected, const KgOutputs& actual);
+    bool check_invariants();
+    std::string name_;
+    std::unique_ptr<Dut> dut_;
+    bool compare_on_ = false;
+    bool response_next_ = false;
+    bool core_prev_paused_ = false;
+    CoreRequest core_prev_;
+    uint64_t ungranted_run_ = 0;
+    std::vector<uint64_t> run_history_;
+    std::string error_;
+};
+
+}  // namespace tb

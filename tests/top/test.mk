@@ -1,0 +1,58 @@
+# Top-level Verilator harness: kite_guard with its bound checkers against the reference model.
+# Two builds: the default parameters, and PROTECT_TOP set for the protection tests.
+TOP_PROTECT_TOP := 64
+TOP_CPP := $(wildcard tests/top/*.cpp) tests/model/kg_model.cpp
+TOP_DEPS := $(TOP_CPP) $(wildcard tests/top/*.h) tests/model/kg_model.h $(RTL_SRCS) $(SVA_SRCS) rtl/kg_defs.vh
+TOP_CFLAGS := -CFLAGS -I$(CURDIR)/tests/model -CFLAGS -DHARNESS_CASES_DIR=\\\"$(CURDIR)/tests/cases\\\"
+# Random initial state of every flop, on a seed per run.
+TOP_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+5
+# Tests that fail because the design disagrees with the specification; each has a
+# line in the known-issues list.
+TOP_KNOWN_ISSUES :=
+
+$(BUILD)/top/Vtop: $(TOP_DEPS)
+	@mkdir -p $(BUILD)/top
+	$(VERILATOR) $(VL_SIM_FLAGS) $(BUILD)/top --top-module kite_guard -o Vtop \
+		$(RTL_SRCS) $(SVA_SRCS) $(TOP_CPP) $(TOP_CFLAGS)
+
+$(BUILD)/top_protect/Vtop: $(TOP_DEPS)
+	@mkdir -p $(BUILD)/top_protect
+	$(VERILATOR) $(VL_SIM_FLAGS) $(BUILD)/top_protect --top-module kite_guard -o Vtop \
+		-GPROTECT_TOP=$(TOP_PROTECT_TOP) $(RTL_SRCS) $(SVA_SRCS) $(TOP_CPP) $(TOP_CFLAGS) \
+		-CFLAGS -DHARNESS_PROTECT_TOP=$(TOP_PROTECT_TOP)
+
+# Harness and model alone, the model standing in for the design.
+$(BUILD)/top_model/Vtop: $(TOP_CPP) $(wildcard tests/top/*.h) tests/model/kg_model.h
+	@mkdir -p $(dir $@)
+	g++ -std=c++17 -O1 -DHARNESS_MODEL_ONLY -DHARNESS_CASES_DIR=\"$(CURDIR)/tests/cases\" \
+		-Itests/model -Itests/top -o $@ $(TOP_CPP)
+
+# Runs the tests a binary lists, $(JOBS) at a time, skipping those in $(2); one log each.
+define TOP_RUN
+	@bin=$(1); dir=$$(dirname $$bin); \
+	tests=$$($$bin --list | grep -vxF -f <(printf '%s\n' $(2) _none_)); \
+	printf '%s\n' $$tests | xargs -P $(JOBS) -I{} sh -c \
+		'if '"$$bin"' {} $(TOP_RUN_ARGS) > '"$$dir"'/{}.log 2>&1; then tail -n 12 '"$$dir"'/{}.log | grep -E "^(FIGURE|PASS)"; \
+		else echo "FAIL {} (log: '"$$dir"'/{}.log)"; tail -n 20 '"$$dir"'/{}.log; exit 1; fi'
+endef
+
+.PHONY: test-top test-top-known test-top-model
+test-top: $(BUILD)/top/Vtop $(BUILD)/top_protect/Vtop
+	$(call TOP_RUN,$(BUILD)/top/Vtop,$(TOP_KNOWN_ISSUES))
+	$(call TOP_RUN,$(BUILD)/top_protect/Vtop,$(TOP_KNOWN_ISSUES))
+
+test-top-model: $(BUILD)/top_model/Vtop
+	$(call TOP_RUN,$(BUILD)/top_model/Vtop,)
+
+# Known issues: each run and its verdict printed; never fails the build.
+test-top-known: $(BUILD)/top/Vtop $(BUILD)/top_protect/Vtop
+	@for test in $(TOP_KNOWN_ISSUES); do \
+		for bin in $(BUILD)/top/Vtop $(BUILD)/top_protect/Vtop; do \
+			$$bin --list | grep -qxF $$test || continue; \
+			if $$bin $$test $(TOP_RUN_ARGS) > $$(dirname $$bin)/$$test.log 2>&1; then \
+				echo "known issue $$test: passes now"; \
+			else \
+				echo "known issue $$test: still fails"; tail -n 3 $$(dirname $$bin)/$$test.log; \
+			fi; \
+		done; \
+	done
