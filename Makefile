@@ -47,7 +47,7 @@ include $(wildcard tests/top/test.mk)
 $(foreach unit,$(UNIT_TESTS),$(eval $(call UNIT_RULES,$(unit))))
 
 test-unit: $(addprefix test-,$(UNIT_TESTS))
-test: test-unit $(EXTRA_TESTS) test-top test-known
+test: test-unit $(EXTRA_TESTS) test-top test-known test-top-known
 
 test-known:
 	@for target in $(KNOWN_ISSUE_TARGETS); do \
