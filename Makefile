@@ -24,7 +24,7 @@ EXTRA_TESTS :=
 # reported by `make test`, never failing it.
 KNOWN_ISSUE_TARGETS :=
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test test-unit test-top test-known pnr clean
+.PHONY: all lint lint-verilator lint-slang lint-format elab test test-unit test-top test-known clean
 all: lint test elab
 
 # $(1) test name; uses $(1)_SRCS, $(1)_CPP, and optionally $(1)_TOP (top module,
@@ -43,6 +43,11 @@ endef
 include $(wildcard tests/unit/*/test.mk)
 include $(wildcard tests/model/test.mk)
 include $(wildcard tests/top/test.mk)
+# Release and sign-off fragments: coverage, formal proofs, mutants, layout.
+include $(wildcard tests/coverage/coverage.mk)
+include $(wildcard formal/formal.mk)
+include $(wildcard tests/mutants/mutants.mk)
+include $(wildcard flow/pnr.mk)
 
 $(foreach unit,$(UNIT_TESTS),$(eval $(call UNIT_RULES,$(unit))))
 
@@ -77,13 +82,6 @@ lint-format:
 elab:
 	@mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c scripts/elab.tcl
-
-# Layout with the OpenROAD flow; a release step, not part of CI.
-pnr:
-	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	mkdir -p $(BUILD)/pnr
-	$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/config.mk \
-		KG_ROOT=$(CURDIR) WORK_HOME=$(CURDIR)/$(BUILD)/pnr NUM_CORES=$(JOBS)
 
 clean:
 	rm -rf $(BUILD)
