@@ -245,8 +245,10 @@ Memory port
 
 The same protocol towards memory: an access happens at an edge where
 ``m_mem_req & m_mem_grant``; read data is on ``m_mem_rdata`` in the next cycle.
-The guard keeps owner, address, enables and data stable while the request is
-un-granted, with exactly two exceptions:
+The guard keeps owner, address and enables stable while the request is
+un-granted (a bring-up request's data too, from its slot; the core's write data
+is forwarded as the core drives it, and the hold rule does not cover it), with
+exactly two exceptions:
 
 * the abort cycle, in which ``m_mem_req`` is low;
 * a core that breaks its hold rule while it owns the port: its changed request
@@ -459,7 +461,11 @@ so a fault never adds a cycle. Addresses outside the RAM window go to the memory
 port unchanged (peripherals, external memory), with the enable check applied.
 
 Protection arms in the cycle after the synchronized ``boot_done`` is first seen
-high and stays armed until reset; it applies to both masters. ``kg_sync2`` is
+high and stays armed until reset; it applies to both masters. A request already
+presented when protection arms keeps the check result of its first cycle (a
+paused core request, or a bring-up request checked at accept), so that arming
+never changes a request the memory may have seen; every request presented after
+arming is checked against it. ``kg_sync2`` is
 two flops, so with ``boot_done`` high before edge *e* the protection is armed
 from the cycle after edge *e+2*.
 
