@@ -237,8 +237,8 @@ the access happens at the edge ending *t*, and read data is on
 A Plasma-class core that accesses memory every cycle ties ``s_core_req`` high.
 
 ``s_core_rdata`` is ``m_mem_rdata`` in a cycle that follows a core access granted
-by the memory, and zero in every other cycle, including the cycle after an
-abort. ``s_core_grant`` is low whenever ``s_core_req`` is low.
+by the memory while ``rst`` was low, and zero in every other cycle, including the
+cycle after an abort or after a reset cycle. ``s_core_grant`` is low whenever ``s_core_req`` is low.
 
 Memory port
 -----------
@@ -248,7 +248,7 @@ The same protocol towards memory: an access happens at an edge where
 The guard keeps owner, address and enables stable while the request is
 un-granted (a bring-up request's data too, from its slot; the core's write data
 is forwarded as the core drives it, and the hold rule does not cover it), with
-exactly two exceptions:
+exactly two exceptions outside reset:
 
 * the abort cycle, in which ``m_mem_req`` is low;
 * a core that breaks its hold rule while it owns the port: its changed request
@@ -264,7 +264,10 @@ to ``s_core_grant`` and ``s_core_pause``, ``m_mem_rdata`` to ``s_core_rdata``.
 The decision that suppresses a bad write is made in the same cycle from the
 request and registered state only. Only ``s_core_grant`` and ``s_core_pause``
 depend combinationally on ``m_mem_grant``; ``m_mem_req`` never does, so no loop
-forms through a memory whose grant depends on its request.
+forms through a memory whose grant depends on its request. A system loop can
+still form outside the guard if the core's next address depends combinationally
+on ``s_core_pause`` and the memory's grant depends combinationally on
+``m_mem_addr`` or ``m_mem_we``; an integrator must break one of the two.
 
 Granted core access, zero-wait memory::
 
@@ -294,7 +297,7 @@ A request/accept channel and a response channel, one access outstanding. The
 host drives ``s_dbg_req`` with ``s_dbg_addr``, ``s_dbg_we`` and ``s_dbg_wdata``
 and holds them until ``s_dbg_grant``. ``s_dbg_grant`` comes from registered
 state: it is high when the accept slot is empty and no bring-up data phase is
-pending. It may be high in the cycle of a response, so a host can issue its
+pending, and low while ``rst`` is high (nothing is accepted at a reset edge). It may be high in the cycle of a response, so a host can issue its
 next request in the cycle it receives the previous response.
 
 Every accepted request gets exactly one response, in order: a one-cycle
@@ -536,9 +539,16 @@ watchdog:
 Figures with a zero-wait memory and the core requesting every cycle: a
 bring-up RAM access gives ``s_dbg_rvalid`` 3 cycles after the first cycle of its
 ``s_dbg_req`` (target: at most 3) and pauses the core for 1 cycle (target: at
-most 1). Register-window and refused accesses cost the core nothing. With
-memory wait states both figures grow by the wait states of the access in
-progress; with a stuck memory the bring-up waits for the abort.
+most 1). Register-window and refused accesses cost the core nothing.
+
+With memory wait states, a bring-up RAM access accepted in cycle *a* gives
+``s_dbg_rvalid`` 3 + *R* + *W* cycles after the first cycle of its ``s_dbg_req``
+and pauses the core for 1 + *W* cycles beyond the core's own wait states, where
+*R* is the number of wait states still to come from cycle *a* of the core access
+in progress (the lock keeps the port until its grant) and *W* the wait states of
+the bring-up access itself. With at most *Lmax* wait states per access: latency
+at most 3 + 2 *Lmax*, core cost at most 1 + *Lmax*. With a stuck memory the
+bring-up waits for the abort.
 
 Watchdog and abort
 ==================
@@ -565,7 +575,12 @@ A grant in cycle TIMEOUT-1 completes normally with no fault; a grant in cycle
 TIMEOUT+1 belongs to whatever request is then on the port. The abort leaves no
 state behind (the count is zero, the port unlocked): the next cycle is an
 ordinary one. A core owner that drops its request in the abort cycle has
-nothing left to abort; no record is made.
+nothing left to abort; no record is made. A core owner that changes its request
+in the abort cycle (a hold break) has the new request completed by the abort:
+``s_core_grant`` is high, nothing reaches memory, the data phase returns zero,
+and its record carries PROTOCOL with the timed-out flag. A request that replaces
+a paused one by a hold break inherits the watchdog count, so it can be aborted
+after fewer than TIMEOUT un-granted cycles of its own.
 
 Abort with the grant arriving in the abort cycle (TIMEOUT = 256)::
 
@@ -683,8 +698,9 @@ Trace (``kg_trace``, ``kg_trace_store``)
 
 The trace records every memory-port transaction record, core and bring-up, in
 the cycle of its completion. Register-window and refused bring-up accesses are
-not memory-port transactions and are not recorded (refused ones are still fault
-events, below). TRACE_DEPTH entries of 96 bits live in ``kg_trace_store``, a
+not memory-port transactions and are not recorded; a refused one is still a
+fault event (``fev_b``, below) and, when reported, freezes the trace like any
+other first fault. TRACE_DEPTH entries of 96 bits live in ``kg_trace_store``, a
 flop array with no reset; only the write pointer, the entry count and the frozen
 flag are reset, and no entry is read before it is written.
 
@@ -696,10 +712,15 @@ At the edge ending cycle *t*, in this order:
    the newest entry (pointer +1, count +1 up to TRACE_DEPTH, oldest entry
    overwritten when full); if its code is non-zero and enabled in the fault
    mask, the trace freezes;
-3. a freeze-now write (``TRACE_CTRL`` bit 1) freezes the trace.
+3. otherwise (no re-arm), if the trace is armed and ``fev_b`` is valid with its
+   code enabled in the fault mask, the trace freezes, after writing the cycle's
+   record if there is one (``fev_a`` comes before ``fev_b``);
+4. a freeze-now write (``TRACE_CTRL`` bit 1) freezes the trace.
 
-A frozen trace therefore holds the first enabled memory-port fault since the
-last re-arm as its newest entry (unless frozen by hand). Entry *i* reads out
+A trace frozen by a memory-port fault holds that transaction as its newest
+entry; one frozen by a refused bring-up request holds the memory-port
+transactions up to and including that cycle, and the fault record holds the
+refused request. Entry *i* reads out
 oldest first: *i* = 0 is the oldest; an index not below the count reads zero.
 
 Fault logger (inside ``kg_regs``)
@@ -880,7 +901,7 @@ this cycle), ``fault``, ``fault_code`` [3], ``fault_mask`` [8], ``trace_rearm``,
 cycle), ``trace_rd_index`` [TIW], ``trace_rd_word`` [2].
 
 ``kg_trace`` (``TRACE_DEPTH``): inputs ``rec_valid``, ``rec_data`` [96],
-``fault_mask`` [8], ``rearm``, ``freeze``, ``rd_index`` [TIW], ``rd_word`` [2];
+``fev_b`` [39], ``fault_mask`` [8], ``rearm``, ``freeze``, ``rd_index`` [TIW], ``rd_word`` [2];
 outputs ``frozen``, ``count`` [TCW], ``rd_data`` [32] (entry ``rd_index``,
 oldest first, word ``rd_word``; zero for an index not below the count or word
 3).
