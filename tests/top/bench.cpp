@@ -173,6 +173,87 @@ bool Bench::check_invariants() {
     return true;
 }
 
+// Per-request rules, computed from the specification: the check code of each core
+// request (hold rule, then the classifier in priority order, protection from
+// expect_armed()), its sanitized enables in the cycle it completes, and each bring-up
+// response from the decision table with the protection state of its accept cycle.
+bool Bench::check_requests(bool continuation) {
+    char text[200];
+    const bool hold_break = core_prev_paused_ && !continuation;
+    const bool armed = expect_armed();
+    if (request_open_ && (hold_break || (in.core_req && !continuation))) {
+        if (request_illegal_) ++figures.illegal_abandoned;
+        request_open_ = false;
+    }
+    if (in.core_req && !continuation) {
+        request_open_ = true;
+        request_illegal_ = !legal_enables(in.core_we);
+        request_code_ = (hold_break || drop_pending_) ? kFaultProtocol
+                                                      : classify_code(params, in.core_addr, in.core_we, armed);
+        if (window_of(params, in.core_addr) != 0) ++figures.core_class[kCorePeriph];
+        else if (is_aliased(params, in.core_addr)) ++figures.core_class[kCoreAlias];
+        else if (protected_hit(params, in.core_addr, in.core_we, armed)) ++figures.core_class[kCoreProtected];
+        else ++figures.core_class[kCoreRam];
+    }
+    if (out.core_grant) {
+        if (!request_open_) return fail("s_core_grant for a request that was already completed");
+        const uint8_t want_we = request_code_ == kFaultNone ? in.core_we : 0;
+        if (out.mem_req && out.mem_we != want_we) {
+            std::snprintf(text, sizeof text,
+                          "m_mem_we 0x%x in the completing cycle of a core request with enables 0x%x and "
+                          "check code %d, expected 0x%x", out.mem_we, in.core_we, request_code_, want_we);
+            return fail(text);
+        }
+        ++figures.code_completed[request_code_];
+        if (request_illegal_) {
+            ++figures.illegal_completed;
+            if (!out.mem_req || out.mem_we == 0) ++figures.illegal_blocked;
+        }
+        request_open_ = false;
+    }
+    if (in.core_req) drop_pending_ = false;
+    else if (hold_break) drop_pending_ = true;
+
+    // Bring-up: the response of this cycle first, then an accept of this cycle.
+    if (out.dbg_rvalid) {
+        if (dbg_expect_.empty()) return fail("s_dbg_rvalid with no accepted request");
+        const DbgExpect want = dbg_expect_.front();
+        dbg_expect_.pop_front();
+        const bool ok = want.memory ? (out.dbg_rresp == kRespOkay || out.dbg_rresp == kRespTimeout)
+                                    : out.dbg_rresp == want.resp;
+        if (!ok) {
+            std::snprintf(text, sizeof text, "s_dbg_rresp %u, expected %d from the decision table",
+                          out.dbg_rresp, want.resp);
+            return fail(text);
+        }
+        if (want.illegal_ram) ++figures.dbg_illegal_answered;
+        if (want.illegal_ram && out.dbg_rresp == kRespBlocked) ++figures.dbg_illegal_blocked;
+        if (want.protected_write && out.dbg_rresp == kRespBlocked) ++figures.dbg_protected_blocked;
+    }
+    if (in.dbg_req && out.dbg_grant) {
+        const uint32_t addr = in.dbg_addr & addr_mask(params);
+        const uint8_t we = in.dbg_we & 0xF;
+        DbgExpect want;
+        want.resp = expected_resp(params, addr, we, armed);
+        want.memory = window_of(params, addr) == 0 && want.resp == kRespOkay;
+        want.illegal_ram = window_of(params, addr) == 0 && !legal_enables(we);
+        if (want.illegal_ram) ++figures.dbg_illegal_presented;
+        const uint32_t window = window_of(params, addr);
+        if (want.resp == kRespOkay && window == 7 && we == 0 && (addr & 0xFF) >= kRegTraceBase) {
+            ++figures.dbg_trace_reads;
+        }
+        if (window == 7) ++figures.dbg_class[kDbgRegs];
+        else if (window != 0) ++figures.dbg_class[kDbgOther];
+        else if (is_aliased(params, addr)) ++figures.dbg_class[kDbgAlias];
+        else if (protected_hit(params, addr, we, armed)) {
+            ++figures.dbg_class[kDbgProtected];
+            want.protected_write = legal_enables(we);
+        } else ++figures.dbg_class[kDbgRam];
+        dbg_expect_.push_back(want);
+    }
+    return true;
+}
+
 bool Bench::step() {
     if (failed()) return false;
     in = KgInputs();
@@ -211,6 +292,7 @@ bool Bench::step() {
     if (!rst) {
         const bool continuation = core_prev_paused_ && in.core_req && core_prev_.addr == in.core_addr &&
                                   core_prev_.we == in.core_we;
+        if (compare_on_ && !check_requests(continuation)) return false;
         if (in.core_req && !continuation) {
             ++figures.core_requests;
             figures.core_we_seen |= 1u << in.core_we;
@@ -255,7 +337,13 @@ bool Bench::step() {
     core_prev_.addr = in.core_addr;
     core_prev_.we = in.core_we;
     ungranted_run_ = (out.mem_req && !in.mem_grant) ? ungranted_run_ + 1 : 0;
+    if (!rst && boot_done && arm_edge_ < 0) arm_edge_ = int64_t(cycle);
     if (rst) {
+        arm_edge_ = -1;
+        drop_pending_ = false;
+        if (compare_on_ && request_open_ && request_illegal_) ++figures.illegal_abandoned;
+        request_open_ = false;
+        dbg_expect_.clear();
         compare_on_ = true;
         reset_drivers();
         core_prev_paused_ = false;

@@ -2,6 +2,7 @@
 // compares every output every cycle, and keeps the memory, shadow RAM and figures.
 #pragma once
 #include <cstdint>
+#include <deque>
 #include <functional>
 #include <map>
 #include <memory>
@@ -35,7 +36,23 @@ struct Figures {
     uint64_t dbg_aborts = 0;
     uint64_t core_pause_cycles = 0;
     uint32_t core_we_seen = 0;           // bit per enable pattern of core requests
+    // Per request, with the expected check code computed by the bench from the
+    // specification's rules (not taken from the model).
+    uint64_t core_class[4] = {};         // first cycles: RAM, aliased, protected hit, peripheral
+    uint64_t dbg_class[5] = {};          // accepts: RAM, aliased, protected hit, other window, registers
+    uint64_t code_completed[6] = {};     // completed core requests by expected check code
+    uint64_t illegal_completed = 0;      // illegal-pattern core requests granted or aborted
+    uint64_t illegal_blocked = 0;        // of those, m_mem_we zero in the completing cycle
+    uint64_t illegal_abandoned = 0;      // replaced by a hold break, dropped, or cut by reset
+    uint64_t dbg_illegal_presented = 0;  // accepted RAM-window bring-up requests, illegal enables
+    uint64_t dbg_illegal_answered = 0;   // of those, answered (not cut by reset)
+    uint64_t dbg_illegal_blocked = 0;    // of the answered, BLOCKED
+    uint64_t dbg_protected_blocked = 0;  // accepted protected hits answered BLOCKED
+    uint64_t dbg_trace_reads = 0;        // accepted reads of a trace entry word
 };
+
+enum CoreClass { kCoreRam, kCoreAlias, kCoreProtected, kCorePeriph };
+enum DbgClass { kDbgRam, kDbgAlias, kDbgProtected, kDbgOther, kDbgRegs };
 
 class Bench {
 public:
@@ -79,10 +96,21 @@ public:
     void load_ram(uint32_t byte_addr, uint32_t value);
     // Resets the bench's own view of the traffic (the drivers), at a reset edge.
     void reset_drivers();
+    // Protection armed in the next cycle, from boot_done and rst alone: kg_sync2 is two
+    // flops, so with boot_done sampled high at edge e (not a reset edge) protection is
+    // armed from the cycle after edge e+2.
+    bool expect_armed() const { return arm_edge_ >= 0 && int64_t(cycle) >= arm_edge_ + 3; }
 
 private:
     bool compare(const KgOutputs& expected, const KgOutputs& actual);
     bool check_invariants();
+    bool check_requests(bool continuation);
+    struct DbgExpect {
+        int resp = 0;
+        bool memory = false;       // passes its checks: OKAY, or TIMEOUT if aborted
+        bool illegal_ram = false;
+        bool protected_write = false;
+    };
     std::string name_;
     std::unique_ptr<Dut> dut_;
     bool compare_on_ = false;
@@ -92,6 +120,12 @@ private:
     uint64_t ungranted_run_ = 0;
     std::vector<uint64_t> run_history_;
     std::string error_;
+    int64_t arm_edge_ = -1;
+    bool drop_pending_ = false;
+    bool request_open_ = false;    // a core request that has not completed
+    int request_code_ = 0;
+    bool request_illegal_ = false;
+    std::deque<DbgExpect> dbg_expect_;
 };
 
 }  // namespace tb

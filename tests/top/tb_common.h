@@ -6,6 +6,20 @@
 
 #include "kg_model.h"
 
+// Parameters of the build under test; the make fragment passes the same values to
+// Verilator (-G) and to the harness, so the model is built with what the design was.
+#ifndef HARNESS_ADDR_W
+#define HARNESS_ADDR_W 30
+#endif
+#ifndef HARNESS_RAM_BYTES_LOG2
+#define HARNESS_RAM_BYTES_LOG2 13
+#endif
+#ifndef HARNESS_TIMEOUT
+#define HARNESS_TIMEOUT 256
+#endif
+#ifndef HARNESS_TRACE_DEPTH
+#define HARNESS_TRACE_DEPTH 32
+#endif
 #ifndef HARNESS_PROTECT_TOP
 #define HARNESS_PROTECT_TOP 0
 #endif
@@ -60,8 +74,24 @@ private:
 
 inline KgParams harness_params() {
     KgParams params;
+    params.addr_w = HARNESS_ADDR_W;
+    params.ram_bytes_log2 = HARNESS_RAM_BYTES_LOG2;
+    params.timeout = HARNESS_TIMEOUT;
+    params.trace_depth = HARNESS_TRACE_DEPTH;
     params.protect_top = HARNESS_PROTECT_TOP;
     return params;
+}
+
+// Builds of the harness: default parameters, PROTECT_TOP alone set, and a small
+// configuration with every parameter away from its default.
+enum BuildKind : unsigned { kBuildDefault = 1, kBuildProtect = 2, kBuildSmall = 4 };
+inline BuildKind build_kind(const KgParams& params) {
+    const KgParams defaults;
+    if (params.addr_w != defaults.addr_w || params.ram_bytes_log2 != defaults.ram_bytes_log2 ||
+        params.timeout != defaults.timeout || params.trace_depth != defaults.trace_depth) {
+        return kBuildSmall;
+    }
+    return params.protect_top ? kBuildProtect : kBuildDefault;
 }
 
 inline uint32_t addr_mask(const KgParams& params) {
@@ -98,5 +128,42 @@ inline uint32_t ram_word(uint32_t byte_addr) { return byte_addr >> 2; }
 inline uint32_t reg_addr(const KgParams& params, uint32_t offset) {
     return (7u << (params.addr_w - 3)) | (offset & 0xFF);
 }
+inline bool protected_hit(const KgParams& params, uint32_t addr, uint8_t we, bool armed) {
+    return in_ram_window(params, addr) && (we & 0xF) != 0 && armed &&
+           ram_index(params, addr) < params.protect_top;
+}
+// Check code of a first-cycle request (specification, Request checks), without PROTOCOL.
+inline int classify_code(const KgParams& params, uint32_t addr, uint8_t we, bool armed) {
+    if (!legal_enables(we)) return kFaultIllegalBe;
+    if (is_aliased(params, addr)) return kFaultAlias;
+    if (protected_hit(params, addr, we, armed)) return kFaultProtected;
+    return kFaultNone;
+}
+
+// Bring-up response from the request alone (specification, bring-up request decision
+// table); a RAM-window request that passes its checks answers OKAY or, if aborted, TIMEOUT.
+inline int expected_resp(const KgParams& params, uint32_t addr, uint8_t we, bool armed) {
+    addr &= addr_mask(params);
+    const uint32_t window = window_of(params, addr);
+    if (window == 7) {
+        if ((addr >> 8) & ((1u << (params.addr_w - 3 - 8)) - 1)) return kRespDecode;
+        if (we != 0 && we != 0xF) return kRespBlocked;
+        const uint32_t offset = addr & 0xFF;
+        if (offset <= kRegCycle) return kRespOkay;
+        if (offset >= kRegTraceBase && offset < kRegTraceBase + 4u * params.trace_depth) return kRespOkay;
+        return kRespDecode;
+    }
+    if (window != 0) return kRespDecode;
+    if (!legal_enables(we)) return kRespBlocked;
+    if (is_aliased(params, addr)) return kRespDecode;
+    if (protected_hit(params, addr, we, armed)) return kRespBlocked;
+    return kRespOkay;
+}
+
+// RAM words the top-level tests use, scaled to the RAM size (for the default 2,048
+// words: bring-up words 0x700..0x7FF, spare core words from 0x6C0).
+inline uint32_t dbg_word_lo(const KgParams& params) { return ram_words(params) / 8 * 7; }
+inline uint32_t dbg_word_hi(const KgParams& params) { return ram_words(params) - 1; }
+inline uint32_t spare_word(const KgParams& params) { return ram_words(params) / 32 * 27; }
 
 }  // namespace tb

@@ -1,6 +1,8 @@
 # Top-level Verilator harness: kite_guard with its bound checkers against the reference model.
-# Two builds: the default parameters, and PROTECT_TOP set for the protection tests.
+# Three builds: the default parameters, PROTECT_TOP set for the protection tests, and
+# every parameter away from its default (the model and harness get the same values).
 TOP_PROTECT_TOP := 64
+TOP_SMALL_PARAMS := ADDR_W=16 RAM_BYTES_LOG2=10 TIMEOUT=17 TRACE_DEPTH=4 PROTECT_TOP=32
 TOP_CPP := $(wildcard tests/top/*.cpp) tests/model/kg_model.cpp
 TOP_DEPS := $(TOP_CPP) $(wildcard tests/top/*.h) tests/model/kg_model.h $(RTL_SRCS) $(SVA_SRCS) rtl/kg_defs.vh
 TOP_CFLAGS := -CFLAGS -I$(CURDIR)/tests/model -CFLAGS -DHARNESS_CASES_DIR=\\\"$(CURDIR)/tests/cases\\\"
@@ -21,6 +23,14 @@ $(BUILD)/top_protect/Vtop: $(TOP_DEPS)
 		-GPROTECT_TOP=$(TOP_PROTECT_TOP) $(RTL_SRCS) $(SVA_SRCS) $(TOP_CPP) $(TOP_CFLAGS) \
 		-CFLAGS -DHARNESS_PROTECT_TOP=$(TOP_PROTECT_TOP)
 
+$(BUILD)/top_small/Vtop: $(TOP_DEPS)
+	@mkdir -p $(BUILD)/top_small
+	$(VERILATOR) $(VL_SIM_FLAGS) $(BUILD)/top_small --top-module kite_guard -o Vtop \
+		$(addprefix -G,$(TOP_SMALL_PARAMS)) $(RTL_SRCS) $(SVA_SRCS) $(TOP_CPP) $(TOP_CFLAGS) \
+		$(addprefix -CFLAGS -DHARNESS_,$(TOP_SMALL_PARAMS))
+
+TOP_BINS := $(BUILD)/top/Vtop $(BUILD)/top_protect/Vtop $(BUILD)/top_small/Vtop
+
 # Harness and model alone, the model standing in for the design.
 $(BUILD)/top_model/Vtop: $(TOP_CPP) $(wildcard tests/top/*.h) tests/model/kg_model.h
 	@mkdir -p $(dir $@)
@@ -32,22 +42,23 @@ define TOP_RUN
 	@bin=$(1); dir=$$(dirname $$bin); \
 	tests=$$($$bin --list | grep -vxF -f <(printf '%s\n' $(2) _none_)); \
 	printf '%s\n' $$tests | xargs -P $(JOBS) -I{} sh -c \
-		'if '"$$bin"' {} $(TOP_RUN_ARGS) > '"$$dir"'/{}.log 2>&1; then tail -n 12 '"$$dir"'/{}.log | grep -E "^(FIGURE|PASS)"; \
+		'if '"$$bin"' {} $(TOP_RUN_ARGS) > '"$$dir"'/{}.log 2>&1; then grep -E "^(FIGURE|PASS)" '"$$dir"'/{}.log; \
 		else echo "FAIL {} (log: '"$$dir"'/{}.log)"; tail -n 20 '"$$dir"'/{}.log; exit 1; fi'
 endef
 
 .PHONY: test-top test-top-known test-top-model
-test-top: $(BUILD)/top/Vtop $(BUILD)/top_protect/Vtop
+test-top: $(TOP_BINS)
 	$(call TOP_RUN,$(BUILD)/top/Vtop,$(TOP_KNOWN_ISSUES))
 	$(call TOP_RUN,$(BUILD)/top_protect/Vtop,$(TOP_KNOWN_ISSUES))
+	$(call TOP_RUN,$(BUILD)/top_small/Vtop,$(TOP_KNOWN_ISSUES))
 
 test-top-model: $(BUILD)/top_model/Vtop
 	$(call TOP_RUN,$(BUILD)/top_model/Vtop,)
 
 # Known issues: each run and its verdict printed; never fails the build.
-test-top-known: $(BUILD)/top/Vtop $(BUILD)/top_protect/Vtop
+test-top-known: $(TOP_BINS)
 	@for test in $(TOP_KNOWN_ISSUES); do \
-		for bin in $(BUILD)/top/Vtop $(BUILD)/top_protect/Vtop; do \
+		for bin in $(TOP_BINS); do \
 			$$bin --list | grep -qxF $$test || continue; \
 			if $$bin $$test $(TOP_RUN_ARGS) > $$(dirname $$bin)/$$test.log 2>&1; then \
 				echo "known issue $$test: passes now"; \

@@ -6,6 +6,7 @@
 #include <cstring>
 #include <fstream>
 #include <functional>
+#include <iterator>
 #include <numeric>
 #include <set>
 #include <sstream>
@@ -260,7 +261,9 @@ bool run_gcd(const char* name, uint64_t seed, Latency latency, bool with_dbg) {
 
 std::function<bool(DbgAccess&)> random_dbg_source(const KgParams& params, uint64_t seed) {
     auto rng = std::make_shared<Rng>(seed);
-    return [rng, params](DbgAccess& access) {
+    // Alias values stay inside the alias field (at most 0xFF).
+    const uint32_t alias_max = std::min(0xFFu, (1u << (params.addr_w - 3 - ram_words_w(params))) - 1);
+    return [rng, params, alias_max](DbgAccess& access) {
         access = DbgAccess();
         access.gap = rng->range(0, 6);
         const uint32_t pick = rng->range(0, 99);
@@ -268,13 +271,13 @@ std::function<bool(DbgAccess&)> random_dbg_source(const KgParams& params, uint64
         if (rng->chance(0.5)) access.we = rng->chance(0.5) ? 0 : 0xF;
         access.wdata = rng->u32();
         if (pick < 2) {
-            access.addr = kDbgWordHi;   // a stuck word in the random tests
+            access.addr = dbg_word_hi(params);   // a stuck word in the random tests
         } else if (pick < 50) {
-            access.addr = rng->range(kDbgWordLo, kDbgWordHi);
+            access.addr = rng->range(dbg_word_lo(params), dbg_word_hi(params));
         } else if (pick < 58) {
             access.addr = rng->range(0, params.protect_top ? params.protect_top : 16);
         } else if (pick < 66) {
-            access.addr = (rng->range(1, 0xFF) << ram_words_w(params)) | rng->range(0, 63);
+            access.addr = (rng->range(1, alias_max) << ram_words_w(params)) | rng->range(0, 63);
         } else if (pick < 74) {
             access.addr = (rng->range(1, 6) << (params.addr_w - 3)) | rng->range(0, 63);
         } else {
@@ -288,7 +291,80 @@ std::function<bool(DbgAccess&)> random_dbg_source(const KgParams& params, uint64
     };
 }
 
-bool random_core(const char* name, uint64_t total_requests) {
+// Every address class at least 1% of the requests of its port (the generators' weights
+// give each at least 5%), so a class that is never hit fails.
+bool class_figures(const Figures& sum, const KgParams& params) {
+    static const char* kCoreNames[] = {"RAM", "aliased", "protected", "peripheral"};
+    static const char* kDbgNames[] = {"RAM", "aliased", "protected", "other window", "register window"};
+    const uint64_t core_total = std::accumulate(std::begin(sum.core_class), std::end(sum.core_class), uint64_t(0));
+    const uint64_t dbg_total = std::accumulate(std::begin(sum.dbg_class), std::end(sum.dbg_class), uint64_t(0));
+    bool ok = true;
+    char name[96];
+    for (int k = 0; k < 4; ++k) {
+        if (k == kCoreProtected && params.protect_top == 0) {
+            std::printf("  core class protected: not applicable, PROTECT_TOP is 0 in this build\n");
+            continue;
+        }
+        std::snprintf(name, sizeof name, "core requests, class %s (min 1%%)", kCoreNames[k]);
+        const bool pass = sum.core_class[k] > 0 && sum.core_class[k] * 100 >= core_total;
+        figure(name, double(sum.core_class[k]), "requests", pass);
+        ok = ok && pass;
+    }
+    for (int k = 0; k < 5; ++k) {
+        if (k == kDbgProtected && params.protect_top == 0) {
+            std::printf("  bring-up class protected: not applicable, PROTECT_TOP is 0 in this build\n");
+            continue;
+        }
+        std::snprintf(name, sizeof name, "bring-up requests, class %s (min 1%%)", kDbgNames[k]);
+        const bool pass = sum.dbg_class[k] > 0 && sum.dbg_class[k] * 100 >= dbg_total;
+        figure(name, double(sum.dbg_class[k]), "requests", pass);
+        ok = ok && pass;
+    }
+    return ok;
+}
+
+void add_figures(Figures& sum, const Figures& run) {
+    for (int k = 0; k < 4; ++k) sum.core_class[k] += run.core_class[k];
+    for (int k = 0; k < 5; ++k) sum.dbg_class[k] += run.dbg_class[k];
+    for (int k = 0; k < 6; ++k) sum.code_completed[k] += run.code_completed[k];
+    sum.illegal_completed += run.illegal_completed;
+    sum.illegal_blocked += run.illegal_blocked;
+    sum.illegal_abandoned += run.illegal_abandoned;
+    sum.dbg_illegal_presented += run.dbg_illegal_presented;
+    sum.dbg_illegal_answered += run.dbg_illegal_answered;
+    sum.dbg_illegal_blocked += run.dbg_illegal_blocked;
+    sum.dbg_protected_blocked += run.dbg_protected_blocked;
+    sum.dbg_trace_reads += run.dbg_trace_reads;
+}
+
+// Extra bring-up traffic for the small build: trace read-out and re-arm, drawn from a
+// generator of its own so the base stream stays that of the other builds.
+std::function<bool(DbgAccess&)> with_trace_readout(const KgParams& params, uint64_t seed,
+                                                   std::function<bool(DbgAccess&)> base) {
+    auto rng = std::make_shared<Rng>(seed);
+    return [rng, params, base](DbgAccess& access) {
+        if (!base(access)) return false;
+        const uint32_t pick = rng->range(0, 99);
+        if (pick < 20) {
+            access.addr = reg_addr(params, kRegTraceBase + rng->range(0, 4 * params.trace_depth - 1));
+            access.we = 0;
+        } else if (pick < 23) {
+            access.addr = reg_addr(params, kRegTraceCtrl);
+            access.we = 0xF;
+            access.wdata = 1;   // re-arm
+        } else if (pick < 26) {
+            access.addr = reg_addr(params, kRegFaultStatus);
+            access.we = 0xF;
+            access.wdata = 0x3F;   // clear fault and sticky bits
+        }
+        return true;
+    };
+}
+
+// min_cycles: cycles per seed at least (0: until the requests are reached);
+// trace_readout: add the small build's trace read-out traffic.
+bool random_core(const char* name, uint64_t total_requests, uint64_t min_cycles = 0,
+                 bool trace_readout = false) {
     const std::vector<uint64_t> seeds = load_seeds();
     if (seeds.empty()) {
         std::printf("%s: FAIL: no seeds\n", name);
@@ -297,27 +373,33 @@ bool random_core(const char* name, uint64_t total_requests) {
     Figures sum;
     uint64_t violations = 0;
     uint64_t resets = 0;
+    uint64_t total_cycles = 0;
     bool ok = true;
     for (uint64_t seed : seeds) {
         Bench bench(name, seed);
         Rng rng(seed * 31 + 5);
         RandomCoreConfig config;
         config.p_violate = 0.03;
-        config.ram_lo_word = kDbgWordLo - 0x80;
-        config.ram_hi_word = kDbgWordHi;
+        config.ram_lo_word = dbg_word_lo(bench.params) - ram_words(bench.params) / 16;
+        config.ram_hi_word = dbg_word_hi(bench.params);
         auto* core = new RandomCore(bench.params, config, seed);
         bench.core.reset(core);
         bench.mem.garbage_grant = true;
-        bench.mem.stuck_words.insert(kDbgWordHi);
+        bench.mem.stuck_words.insert(dbg_word_hi(bench.params));
         bench.mem.periph_timing.mode = GrantMode::kRandom;
         bench.mem.periph_timing.latency_hi = 6;
         if (!reset_for(bench, 2)) return false;
         bench.dbg.source = random_dbg_source(bench.params, seed + 99);
+        if (trace_readout) {
+            bench.dbg.source = with_trace_readout(bench.params, seed + 4242, bench.dbg.source);
+        }
         const uint64_t want = total_requests / seeds.size() + 1;
-        const uint64_t boot_at = rng.range(100, 20000);
+        uint64_t boot_at = rng.range(100, 20000);
+        // Protected writes after boot_done need the larger part of a short run.
+        if (min_cycles) boot_at = std::min(boot_at, min_cycles / 3);
         uint64_t segment_end = 0;
         uint64_t reset_left = 0;
-        while (core->requests < want) {
+        while (core->requests < want || bench.cycle < min_cycles) {
             if (bench.cycle == boot_at) bench.boot_done = true;
             if (bench.cycle >= segment_end) {
                 segment_end = bench.cycle + rng.range(500, 4000);
@@ -364,6 +446,8 @@ bool random_core(const char* name, uint64_t total_requests) {
         for (const auto& bin : bench.figures.abort_hist) sum.abort_hist[bin.first] += bin.second;
         sum.core_aborts += bench.figures.core_aborts;
         sum.dbg_aborts += bench.figures.dbg_aborts;
+        add_figures(sum, bench.figures);
+        total_cycles += bench.cycle;
         violations += core->violations;
         std::printf("  seed %llu: %llu cycles, %llu core requests, %llu bring-up responses\n",
                     (unsigned long long)seed, (unsigned long long)bench.cycle,
@@ -387,7 +471,45 @@ bool random_core(const char* name, uint64_t total_requests) {
                 (unsigned long long)sum.illegal_mem_cycles);
     figure("illegal enable patterns blocked", blocked, "%",
            sum.illegal_lanes_leaked == 0 && sum.illegal_mem_cycles == 0 && sum.illegal_presented > 0);
-    return check_aborts(sum, harness_params().timeout, "random") && ok;
+
+    // Per request: an illegal request is blocked when m_mem_we is zero in the cycle it
+    // completes (grant or abort), the only cycle in which memory can take a write.
+    const KgParams params = harness_params();
+    std::printf("  illegal-pattern core requests: %llu completed, %llu abandoned by a hold break or reset\n",
+                (unsigned long long)sum.illegal_completed, (unsigned long long)sum.illegal_abandoned);
+    std::printf("  completed core requests by check code: none %llu, PROTOCOL %llu, ILLEGAL_BE %llu, "
+                "ALIAS %llu, PROTECTED %llu\n",
+                (unsigned long long)sum.code_completed[kFaultNone], (unsigned long long)sum.code_completed[kFaultProtocol],
+                (unsigned long long)sum.code_completed[kFaultIllegalBe], (unsigned long long)sum.code_completed[kFaultAlias],
+                (unsigned long long)sum.code_completed[kFaultProtected]);
+    figure("illegal core requests completed", double(sum.illegal_completed), "requests",
+           sum.illegal_completed > 0 && sum.illegal_completed + sum.illegal_abandoned <= sum.illegal_presented);
+    figure("illegal core requests blocked, per request",
+           sum.illegal_completed ? 100.0 * double(sum.illegal_blocked) / double(sum.illegal_completed) : 0.0, "%",
+           sum.illegal_completed > 0 && sum.illegal_blocked == sum.illegal_completed);
+    figure("illegal bring-up RAM requests presented", double(sum.dbg_illegal_presented), "requests",
+           sum.dbg_illegal_presented > 0);
+    std::printf("  illegal bring-up RAM requests: %llu answered, the rest cut by reset\n",
+                (unsigned long long)sum.dbg_illegal_answered);
+    figure("illegal bring-up RAM requests blocked, per request",
+           sum.dbg_illegal_answered ? 100.0 * double(sum.dbg_illegal_blocked) / double(sum.dbg_illegal_answered) : 0.0,
+           "%", sum.dbg_illegal_answered > 0 && sum.dbg_illegal_blocked == sum.dbg_illegal_answered);
+    if (params.protect_top) {
+        figure("protected core writes blocked (completed)", double(sum.code_completed[kFaultProtected]), "requests",
+               sum.code_completed[kFaultProtected] > 0);
+        figure("protected bring-up writes answered BLOCKED", double(sum.dbg_protected_blocked), "requests",
+               sum.dbg_protected_blocked > 0);
+    }
+    const bool classes_ok = class_figures(sum, params);
+    if (trace_readout) {
+        figure("trace entry reads (min 1% of bring-up requests)", double(sum.dbg_trace_reads), "requests",
+               sum.dbg_trace_reads > 0 &&
+                   sum.dbg_trace_reads * 100 >= std::accumulate(std::begin(sum.dbg_class), std::end(sum.dbg_class), uint64_t(0)));
+    }
+    if (min_cycles) {
+        figure("cycles against the model", double(total_cycles), "cycles", total_cycles >= min_cycles * seeds.size());
+    }
+    return check_aborts(sum, params.timeout, "random") && classes_ok && ok;
 }
 
 // ---------------------------------------------------------------------------
@@ -416,7 +538,7 @@ bool timeout_core(const char* name, int delta, bool dbg_pending) {
     auto* core = new DirectedCore();
     bench.core.reset(core);
     if (!reset_for(bench, 2) || !bench.run(3)) return false;
-    const uint32_t word = kSpareWord;
+    const uint32_t word = spare_word(bench.params);
     const uint32_t old_value = ram_at(bench, word << 2);
     const uint32_t timeout = bench.params.timeout;
     auto script = std::make_shared<GrantScript>();
@@ -432,7 +554,7 @@ bool timeout_core(const char* name, int delta, bool dbg_pending) {
     core->queue.push_back(next);
     int dbg_resp = -1;
     if (dbg_pending) {
-        DbgAccess access = dbg_access(kDbgWordLo, 0, 0, [&](uint32_t, int rresp) { dbg_resp = rresp; });
+        DbgAccess access = dbg_access(dbg_word_lo(bench.params), 0, 0, [&](uint32_t, int rresp) { dbg_resp = rresp; });
         access.gap = 10;
         bench.dbg.queue.push_back(access);
     }
@@ -486,7 +608,7 @@ bool timeout_core(const char* name, int delta, bool dbg_pending) {
 bool timeout_dbg(const char* name, int delta) {
     Bench bench(name, 21 + delta);
     if (!reset_for(bench, 2) || !bench.run(3)) return false;
-    const uint32_t word = kDbgWordLo + 5;
+    const uint32_t word = dbg_word_lo(bench.params) + 5;
     const uint32_t old_value = ram_at(bench, word << 2);
     const uint32_t timeout = bench.params.timeout;
     auto script = std::make_shared<GrantScript>();
@@ -680,24 +802,6 @@ bool reset_mid_dbg() {
     return bench.check_shadow();
 }
 
-// Bring-up response code from the request alone (specification, bring-up decision table).
-int expected_resp(const KgParams& params, uint32_t addr, uint8_t we, bool armed) {
-    const uint32_t window = window_of(params, addr);
-    if (window == 7) {
-        if (((addr & addr_mask(params)) >> 8) & ((1u << (params.addr_w - 3 - 8)) - 1)) return kRespDecode;
-        if (we != 0 && we != 0xF) return kRespBlocked;
-        const uint32_t offset = addr & 0xFF;
-        if (offset <= kRegCycle) return kRespOkay;
-        if (offset >= kRegTraceBase && offset < kRegTraceBase + 4u * params.trace_depth) return kRespOkay;
-        return kRespDecode;
-    }
-    if (window != 0) return kRespDecode;
-    if (!legal_enables(we)) return kRespBlocked;
-    if (is_aliased(params, addr)) return kRespDecode;
-    if (armed && we && ram_index(params, addr) < params.protect_top) return kRespBlocked;
-    return kRespOkay;
-}
-
 bool dbg_back_to_back() {
     Bench bench("dbg_back_to_back", 8);
     if (!reset_for(bench, 2)) return false;
@@ -801,6 +905,392 @@ bool dbg_latency(const char* name, bool gcd_traffic) {
     figure("core pause cycles per bring-up RAM access, mean",
            stats.measured ? double(stats.total_core_pauses) / stats.measured : 0.0, "cycles", true);
     return bench.check_shadow();
+}
+
+// ---------------------------------------------------------------------------
+// Bring-up latency and core cost with memory wait states, core requesting every cycle.
+//
+// From the arbiter rules (lock, choice, cost) and the bring-up timing, for a bring-up
+// RAM access whose s_dbg_req is first high in cycle f and accepted in cycle a:
+//   latency   = (a - f) + 3 + R + W
+//   core cost = 1 + W
+// R: wait states of the core access in progress in cycle a that are still to come, i.e.
+//    its un-granted cycles from cycle a on: the lock keeps the port with the core until
+//    its grant (R = 0 if it is granted in cycle a); the bring-up then wins the next cycle.
+// W: wait states of the bring-up access itself (its un-granted cycles on the port).
+// Core cost: cycles in which the core is paused while the port does not carry its
+// request, i.e. not for its own wait states. The host here issues only while s_dbg_grant
+// is high, so a = f. With at most Lmax wait states per access, R <= Lmax and W <= Lmax:
+//   latency <= 3 + 2 * Lmax, core cost <= 1 + Lmax (3 and 1 with a zero-wait memory).
+// A register-window access: latency (a - f) + 2 and no core cost.
+
+struct WaitProbe {
+    bool live = false;
+    bool accepted = false;
+    bool ram = false;
+    uint32_t addr = 0;
+    uint64_t first = 0;
+    uint64_t accept = 0;
+    bool core_open = false;   // the core access of the accept cycle is still un-granted
+    uint64_t core_wait = 0;   // R
+    uint64_t own_wait = 0;    // W
+    uint64_t cost = 0;
+};
+
+struct WaitFigures {
+    uint64_t measured = 0;
+    uint64_t registers = 0;
+    uint64_t off_formula = 0;
+    uint64_t max_latency = 0;
+    uint64_t sum_latency = 0;
+    uint64_t max_cost = 0;
+    uint64_t sum_cost = 0;
+    uint32_t core_wait_seen = 0;   // bit per value of R
+    uint32_t own_wait_seen = 0;    // bit per value of W
+    std::string first_violation;
+};
+
+void probe_cycle(Bench& bench, WaitProbe& probe, WaitFigures& figures) {
+    const KgInputs& in = bench.in;
+    const KgOutputs& out = bench.out;
+    const uint64_t t = bench.cycle - 1;
+    const uint32_t mask = addr_mask(bench.params);
+    const bool core_on_port = out.mem_req && (out.mem_addr & mask) == (in.core_addr & mask);
+    if (probe.live) {
+        if (probe.accepted && probe.core_open) {
+            if (out.core_grant) probe.core_open = false;
+            else if (core_on_port && !in.mem_grant) ++probe.core_wait;
+        }
+        if (probe.accepted && t > probe.accept && out.mem_req && (out.mem_addr & mask) == probe.addr &&
+            !in.mem_grant) {
+            ++probe.own_wait;
+        }
+        if (out.core_pause && !core_on_port) ++probe.cost;
+        if (out.dbg_rvalid) {
+            const uint64_t latency = t - probe.first;
+            const uint64_t delay = probe.accept - probe.first;
+            const uint64_t want_latency = probe.ram ? delay + 3 + probe.core_wait + probe.own_wait : delay + 2;
+            const uint64_t want_cost = probe.ram ? 1 + probe.own_wait : 0;
+            if (latency != want_latency || probe.cost != want_cost) {
+                if (figures.first_violation.empty()) {
+                    char text[200];
+                    std::snprintf(text, sizeof text,
+                                  "cycle %llu: %s access 0x%x latency %llu (formula %llu), cost %llu (formula %llu), "
+                                  "R %llu, W %llu", (unsigned long long)t, probe.ram ? "RAM" : "register", probe.addr,
+                                  (unsigned long long)latency, (unsigned long long)want_latency,
+                                  (unsigned long long)probe.cost, (unsigned long long)want_cost,
+                                  (unsigned long long)probe.core_wait, (unsigned long long)probe.own_wait);
+                    figures.first_violation = text;
+                }
+                ++figures.off_formula;
+            }
+            if (probe.ram) {
+                ++figures.measured;
+                figures.max_latency = std::max(figures.max_latency, latency);
+                figures.sum_latency += latency;
+                figures.max_cost = std::max(figures.max_cost, probe.cost);
+                figures.sum_cost += probe.cost;
+                figures.core_wait_seen |= 1u << std::min<uint64_t>(probe.core_wait, 31);
+                figures.own_wait_seen |= 1u << std::min<uint64_t>(probe.own_wait, 31);
+            } else {
+                ++figures.registers;
+            }
+            probe.live = false;
+        }
+    }
+    if (!probe.live && in.dbg_req) {
+        probe = WaitProbe();
+        probe.live = true;
+        probe.first = t;
+        probe.addr = in.dbg_addr & mask;
+        probe.ram = window_of(bench.params, probe.addr) == 0;
+    }
+    if (probe.live && !probe.accepted && in.dbg_req && out.dbg_grant) {
+        probe.accepted = true;
+        probe.accept = t;
+        probe.core_open = in.core_req && !out.core_grant;
+        if (probe.core_open) ++probe.core_wait;   // cycle a itself is un-granted
+    }
+}
+
+bool dbg_latency_wait(const char* name, uint64_t seed, Latency latency, uint32_t max_wait) {
+    Bench bench(name, seed);
+    RandomCoreConfig config;
+    config.p_gap = 0;
+    config.w_alias = config.w_protected = config.w_periph = 0;
+    config.p_illegal = 0;
+    config.ram_lo_word = spare_word(bench.params) - 0x100;
+    config.ram_hi_word = dbg_word_lo(bench.params) - 1;
+    bench.core.reset(new RandomCore(bench.params, config, seed * 3 + 1));
+    set_ram_latency(bench, latency);
+    if (!reset_for(bench, 2)) return false;
+    // Random gaps move the accept cycle across the phases of the core's accesses.
+    bench.dbg.source = legal_dbg_source(bench, seed * 5 + 2, 3, true);
+    WaitProbe probe;
+    WaitFigures wait;
+    const uint64_t wanted = 3000;
+    if (!bench.run_until(400000, [&] {
+            if (!bench.in.core_req) bench.fail("the core did not request in a cycle");
+            probe_cycle(bench, probe, wait);
+            return wait.measured >= wanted;
+        })) return false;
+    bench.dbg.source = nullptr;
+    if (!drain_dbg(bench) || !bench.run(5) || !check_no_fault(bench)) return false;
+    const uint64_t latency_bound = 3 + 2 * uint64_t(max_wait);
+    const uint64_t cost_bound = 1 + uint64_t(max_wait);
+    std::printf("  formula: latency = 3 + R + W, core cost = 1 + W; R = remaining wait states of the core "
+                "access in progress at accept, W = the bring-up access's own; Lmax = %u\n", max_wait);
+    if (!wait.first_violation.empty()) std::printf("  first access off the formula: %s\n", wait.first_violation.c_str());
+    const uint32_t all_waits = (2u << max_wait) - 1;
+    std::printf("  R values seen (bit per value): 0x%x; W values seen: 0x%x\n", wait.core_wait_seen, wait.own_wait_seen);
+    char label[96];
+    figure("bring-up RAM accesses measured", double(wait.measured), "accesses", wait.measured >= 2000);
+    figure("accesses off the exact formula", double(wait.off_formula), "accesses", wait.off_formula == 0);
+    std::snprintf(label, sizeof label, "bring-up latency, max (bound %llu)", (unsigned long long)latency_bound);
+    figure(label, double(wait.max_latency), "cycles", wait.max_latency <= latency_bound);
+    figure("bring-up latency, mean", wait.measured ? double(wait.sum_latency) / wait.measured : 0.0, "cycles", true);
+    std::snprintf(label, sizeof label, "core cost per bring-up RAM access, max (bound %llu)", (unsigned long long)cost_bound);
+    figure(label, double(wait.max_cost), "cycles", wait.max_cost <= cost_bound);
+    figure("core cost per bring-up RAM access, mean", wait.measured ? double(wait.sum_cost) / wait.measured : 0.0,
+           "cycles", true);
+    // Coverage: every remaining core wait 0..Lmax met at an accept, and the largest own wait.
+    figure("remaining core wait states covered (of Lmax+1)", double(__builtin_popcount(wait.core_wait_seen & all_waits)),
+           "values", (wait.core_wait_seen & all_waits) == all_waits && (wait.core_wait_seen & ~all_waits) == 0);
+    figure("register-window accesses (latency 2, no cost)", double(wait.registers), "accesses", wait.registers > 0);
+    return bench.check_shadow();
+}
+
+// ---------------------------------------------------------------------------
+// boot_done: protection arms from the cycle after edge e+2 when boot_done is sampled
+// high at edge e (two-flop synchronizer, then the armed flop), and stays armed until reset.
+
+struct ArmTest {
+    Bench bench;
+    DirectedCore* core;
+    uint64_t armed_from = UINT64_MAX;   // the arming cycle of the current phase
+    struct CoreWrite {
+        uint32_t word;
+        uint32_t data;
+        uint64_t first;
+        bool granted;
+    };
+    std::vector<CoreWrite> writes;
+    std::map<uint32_t, uint32_t> landed;   // word, value expected in RAM
+    uint32_t serial = 0;
+
+    ArmTest() : bench("boot_done_arming", 70), core(new DirectedCore()) { bench.core.reset(core); }
+    bool blocked(uint32_t word, uint64_t first) const {
+        return word < bench.params.protect_top && first >= armed_from;
+    }
+    // Presents a full-word core write in the next cycle.
+    void core_write(uint32_t word) {
+        DirectedAccess write;
+        write.req = {true, word, 0xF, 0xB0070000u + (++serial << 8) + word};
+        core->queue.push_back(write);
+    }
+    // Presents a bring-up access in the next cycle; it must be accepted in that cycle.
+    uint64_t dbg_accept_at = UINT64_MAX;
+    uint32_t dbg_addr = 0;
+    void dbg(uint32_t addr, uint8_t we, uint32_t wdata, std::function<void(uint32_t, int)> done) {
+        bench.dbg.queue.push_back(dbg_access(addr, we, wdata, std::move(done)));
+        dbg_accept_at = bench.cycle;
+        dbg_addr = addr & addr_mask(bench.params);
+    }
+    bool step() {
+        const uint64_t t = bench.cycle;
+        if (bench.expect_armed() != (t >= armed_from)) return bench.fail("the bench's protection tracker differs from the arming cycle");
+        if (!bench.step()) return false;
+        const KgInputs& in = bench.in;
+        const KgOutputs& out = bench.out;
+        if (t == dbg_accept_at) {
+            if (!(in.dbg_req && out.dbg_grant && (in.dbg_addr & addr_mask(bench.params)) == dbg_addr)) {
+                return bench.fail("bring-up access not accepted in its cycle");
+            }
+            dbg_accept_at = UINT64_MAX;
+        }
+        if (in.core_req) {
+            if (writes.empty() || writes.back().granted || writes.back().word != in.core_addr) {
+                writes.push_back({in.core_addr, in.core_wdata, t, false});
+            }
+            CoreWrite& write = writes.back();
+            if (out.core_grant) {
+                write.granted = true;
+                const uint8_t want = blocked(write.word, write.first) ? 0 : 0xF;
+                if (!out.mem_req || out.mem_we != want) {
+                    char text[160];
+                    std::snprintf(text, sizeof text, "core write to word %u first presented in cycle %llu: m_mem_we 0x%x, expected 0x%x",
+                                  write.word, (unsigned long long)write.first, out.mem_we, want);
+                    return bench.fail(text);
+                }
+                if (want) landed[write.word] = write.data;
+            }
+        }
+        return true;
+    }
+    bool run_to(uint64_t target) {
+        while (bench.cycle < target) {
+            if (!step()) return false;
+        }
+        return true;
+    }
+    bool settle(uint64_t cycles) { return run_to(bench.cycle + cycles); }
+    // Two reset cycles; the first still shows the state from before (ordinary synchronous reset).
+    bool reset(bool boot_done_during) {
+        bench.boot_done = boot_done_during;
+        bench.rst = true;
+        if (!step()) return false;
+        armed_from = UINT64_MAX;
+        if (!step()) return false;
+        bench.rst = false;
+        writes.clear();
+        return true;
+    }
+    bool drain(uint64_t limit) {
+        for (uint64_t i = 0; i < limit && bench.dbg.busy(); ++i) {
+            if (!step()) return false;
+        }
+        return !bench.dbg.busy() || bench.fail("bring-up access did not complete");
+    }
+    // Every granted write that was not blocked is in RAM; blocked ones left no trace.
+    bool check_ram() {
+        for (const auto& word : landed) {
+            if (bench.mem.read_word(word.first) != word.second) return bench.fail("a core write that was not blocked is missing");
+        }
+        return bench.check_shadow();
+    }
+    bool read_protect(uint32_t& value) {
+        dbg(reg_addr(bench.params, kRegProtect), 0, 0, [&value](uint32_t rdata, int) { value = rdata; });
+        return drain(20);
+    }
+};
+
+bool boot_done_arming() {
+    ArmTest test;
+    Bench& bench = test.bench;
+    const uint32_t top = bench.params.protect_top;
+    if (!test.reset(false) || !test.settle(4)) return false;
+    char text[160];
+    auto expect = [&](bool condition, const char* what) { return condition || bench.fail(what); };
+
+    // Phase 1: boot_done rises before edge e and stays high. Core writes to protected
+    // words in cycles e-2 .. e+5: those of cycles up to e+2 land, from e+3 on they are
+    // blocked. A PROTECT read accepted in e+1 is served in e+2, before arming.
+    const uint64_t e1 = bench.cycle + 4;
+    uint32_t protect_early = 0xFFFFFFFFu;
+    uint32_t protect_late = 0;
+    if (!test.run_to(e1 - 2)) return false;
+    for (uint32_t word = 1; word <= 8; ++word) test.core_write(word);
+    if (!test.run_to(e1)) return false;
+    bench.boot_done = true;
+    test.armed_from = e1 + 3;
+    if (!test.run_to(e1 + 1)) return false;
+    test.dbg(reg_addr(bench.params, kRegProtect), 0, 0, [&](uint32_t rdata, int) { protect_early = rdata; });
+    if (!test.run_to(e1 + 8) || !test.check_ram()) return false;
+    for (uint32_t i = 0; i < 8; ++i) {
+        const uint64_t first = e1 - 2 + i;
+        if (test.writes.size() != 8 || test.writes[i].first != first || !test.writes[i].granted) {
+            return bench.fail("the core writes were not presented and granted one per cycle");
+        }
+    }
+    if (!expect((protect_early >> 31) == 0, "PROTECT read served in cycle e+2 shows protection armed")) return false;
+    if (top) {
+        if (!expect(bench.out.fault && bench.out.fault_code == kFaultProtected, "no PROTECTED fault after the first blocked write")) return false;
+        uint32_t fault_addr = 0;
+        bench.dbg.queue.push_back(dbg_access(reg_addr(bench.params, kRegFaultAddr), 0, 0, [&](uint32_t rdata, int) { fault_addr = rdata; }));
+        if (!test.drain(50)) return false;
+        std::snprintf(text, sizeof text, "FAULT_ADDR %u, expected word 6, the write of cycle e+3", fault_addr);
+        if (!expect(fault_addr == 6, text)) return false;
+    } else if (!check_no_fault(bench)) {
+        return false;
+    }
+
+    // Phase 1b: boot_done falls; protection stays armed. The last protected word and the
+    // first free one bound the region; a bring-up write below PROTECT_TOP is refused.
+    bench.boot_done = false;
+    if (!test.settle(500)) return false;
+    if (top) {
+        test.core_write(top - 1);
+        if (top < ram_words(bench.params)) test.core_write(top);
+        int resp = -1;
+        const uint32_t word0 = bench.mem.read_word(0);
+        test.dbg(0, 0xF, ~word0, [&](uint32_t, int rresp) { resp = rresp; });
+        if (!test.settle(10)) return false;
+        if (!expect(resp == kRespBlocked, "bring-up protected write after boot_done fell was not BLOCKED")) return false;
+        if (!expect(bench.mem.read_word(0) == word0, "blocked bring-up write reached RAM")) return false;
+    }
+    if (!test.read_protect(protect_late) || !test.check_ram()) return false;
+    if (!expect((protect_late >> 31) == 1, "protection not armed 500 cycles after boot_done fell")) return false;
+
+    // Phase 2: reset disarms. A one-cycle boot_done pulse arms again, and a PROTECT read
+    // accepted in e+2 is served in e+3, the first armed cycle.
+    if (!test.reset(false) || !test.settle(3)) return false;
+    uint32_t protect_after_reset = 0xFFFFFFFFu;
+    if (!test.read_protect(protect_after_reset)) return false;
+    if (!expect((protect_after_reset >> 31) == 0, "protection still armed after reset")) return false;
+    test.core_write(1);
+    if (!test.settle(3) || !test.check_ram() || !check_no_fault(bench)) return false;
+    const uint64_t e2 = bench.cycle + 2;
+    if (!test.run_to(e2)) return false;
+    bench.boot_done = true;
+    test.armed_from = e2 + 3;
+    if (!test.settle(1)) return false;
+    bench.boot_done = false;
+    uint32_t protect_pulse = 0;
+    if (!test.run_to(e2 + 2)) return false;
+    test.dbg(reg_addr(bench.params, kRegProtect), 0, 0, [&](uint32_t rdata, int) { protect_pulse = rdata; });
+    if (!test.settle(10)) return false;
+    if (!expect((protect_pulse >> 31) == 1, "PROTECT read served in cycle e+3 of a one-cycle pulse not armed")) return false;
+
+    // Phase 3: the bring-up's check uses the protection state of its accept cycle: a
+    // protected write accepted in e+2 is performed. The core's write first presented in
+    // e+3 waits one cycle behind it and is still blocked (its check is from its first cycle).
+    if (!test.reset(false) || !test.settle(3)) return false;
+    const uint64_t e3 = bench.cycle + 2;
+    if (!test.run_to(e3)) return false;
+    bench.boot_done = true;
+    test.armed_from = e3 + 3;
+    if (!test.run_to(e3 + 2)) return false;
+    int resp_before = -1;
+    const uint32_t dbg_word = top ? top / 2 : 20;
+    test.dbg(dbg_word, 0xF, 0x0B00DA7Au, [&](uint32_t, int rresp) { resp_before = rresp; });
+    test.core_write(5);
+    if (!test.run_to(e3 + 3)) return false;
+    test.core_write(6);
+    if (!test.settle(10) || !test.check_ram()) return false;
+    if (!expect(resp_before == kRespOkay, "bring-up protected write accepted in e+2 not answered OKAY")) return false;
+    if (!expect(bench.mem.read_word(dbg_word) == 0x0B00DA7Au, "bring-up write accepted before arming is missing")) return false;
+    const ArmTest::CoreWrite& late = test.writes.back();
+    if (!expect(late.word == 6 && late.first == e3 + 3 && late.granted, "core write of cycle e+3 not presented or granted")) return false;
+
+    // Phase 4: boot_done high through reset: the synchronizer is reset with the rest, so
+    // the first edge after reset is edge e. Core writes in e+2 (lands) and e+3 (blocked);
+    // a bring-up protected write accepted in e+3 is BLOCKED, and the core's fault, raised
+    // in e+3, is the first fault.
+    if (!test.reset(true)) return false;
+    const uint64_t e4 = bench.cycle;
+    test.armed_from = e4 + 3;
+    if (!test.run_to(e4 + 2)) return false;
+    test.core_write(2);
+    if (!test.run_to(e4 + 3)) return false;
+    test.core_write(3);
+    int resp_after = -1;
+    test.dbg(dbg_word + 1, 0xF, 0xDEAD0001u, [&](uint32_t, int rresp) { resp_after = rresp; });
+    if (!test.settle(10) || !test.check_ram()) return false;
+    const bool dbg_protected = dbg_word + 1 < top;
+    if (!expect(resp_after == (dbg_protected ? kRespBlocked : kRespOkay), "bring-up write accepted in e+3 has the wrong response")) return false;
+    if (top) {
+        uint32_t info = 0;
+        uint32_t fault_addr = 0;
+        bench.dbg.queue.push_back(dbg_access(reg_addr(bench.params, kRegFaultInfo), 0, 0, [&](uint32_t rdata, int) { info = rdata; }));
+        bench.dbg.queue.push_back(dbg_access(reg_addr(bench.params, kRegFaultAddr), 0, 0, [&](uint32_t rdata, int) { fault_addr = rdata; }));
+        if (!test.drain(50)) return false;
+        std::snprintf(text, sizeof text, "FAULT_INFO 0x%x FAULT_ADDR %u, expected PROTECTED by the core at word 3", info, fault_addr);
+        if (!expect((info & 7) == kFaultProtected && ((info >> 3) & 1) == 0 && fault_addr == 3, text)) return false;
+    } else if (!check_no_fault(bench)) {
+        return false;
+    }
+    std::printf("  PROTECT_TOP %u: arming in cycle e+3 checked for a held level, a one-cycle pulse and a level held through reset\n", top);
+    return test.check_ram();
 }
 
 // ---------------------------------------------------------------------------
@@ -1096,56 +1586,62 @@ bool regs_identity() {
 struct TestCase {
     const char* name;
     std::function<bool()> run;
-    bool protect_only;
+    unsigned builds;   // BuildKind bits of the builds that run it
 };
 
 std::vector<TestCase> all_tests() {
     std::vector<TestCase> tests = {
-        {"gcd_lat0", [] { return run_gcd("gcd_lat0", 1, Latency::k0, false); }, false},
-        {"gcd_lat1", [] { return run_gcd("gcd_lat1", 2, Latency::k1, false); }, false},
-        {"gcd_lat3", [] { return run_gcd("gcd_lat3", 3, Latency::k3, false); }, false},
-        {"gcd_latrand", [] { return run_gcd("gcd_latrand", 4, Latency::kRandom, false); }, false},
-        {"gcd_dbg_lat0", [] { return run_gcd("gcd_dbg_lat0", 5, Latency::k0, true); }, false},
-        {"gcd_dbg_lat1", [] { return run_gcd("gcd_dbg_lat1", 6, Latency::k1, true); }, false},
-        {"gcd_dbg_lat3", [] { return run_gcd("gcd_dbg_lat3", 7, Latency::k3, true); }, false},
-        {"gcd_dbg_latrand", [] { return run_gcd("gcd_dbg_latrand", 8, Latency::kRandom, true); }, false},
-        {"random_core", [] { return random_core("random_core", 200000); }, false},
-        {"timeout_core_m1", [] { return timeout_core("timeout_core_m1", -1, false); }, false},
-        {"timeout_core_eq", [] { return timeout_core("timeout_core_eq", 0, false); }, false},
-        {"timeout_core_p1", [] { return timeout_core("timeout_core_p1", 1, false); }, false},
-        {"timeout_dbg_m1", [] { return timeout_dbg("timeout_dbg_m1", -1); }, false},
-        {"timeout_dbg_eq", [] { return timeout_dbg("timeout_dbg_eq", 0); }, false},
-        {"timeout_dbg_p1", [] { return timeout_dbg("timeout_dbg_p1", 1); }, false},
-        {"timeout_core_dbg_pending_m1", [] { return timeout_core("timeout_core_dbg_pending_m1", -1, true); }, false},
-        {"timeout_core_dbg_pending_eq", [] { return timeout_core("timeout_core_dbg_pending_eq", 0, true); }, false},
-        {"timeout_core_dbg_pending_p1", [] { return timeout_core("timeout_core_dbg_pending_p1", 1, true); }, false},
-        {"be0110_halfword", [] { return be0110_halfword(); }, false},
-        {"hold_addr_change", [] { return hold_break("hold_addr_change", HoldBreak::kAddress); }, false},
-        {"hold_we_change", [] { return hold_break("hold_we_change", HoldBreak::kEnables); }, false},
-        {"hold_drop", [] { return hold_break("hold_drop", HoldBreak::kDrop); }, false},
-        {"reset_mid_pause", [] { return reset_mid_pause(); }, false},
-        {"reset_mid_dbg", [] { return reset_mid_dbg(); }, false},
-        {"same_word_write", [] { return same_word_write(); }, false},
-        {"dbg_back_to_back", [] { return dbg_back_to_back(); }, false},
-        {"dbg_behind_stalled_core", [] { return dbg_behind_stalled_core(); }, false},
-        {"gcd_heavy_dbg", [] { return dbg_latency("gcd_heavy_dbg", true); }, false},
-        {"dbg_latency_random", [] { return dbg_latency("dbg_latency_random", false); }, false},
-        {"fault_illegal_be_core", [] { return fault_readout("fault_illegal_be_core", kFaultIllegalBe, Master::kCore, false); }, false},
-        {"fault_alias_core", [] { return fault_readout("fault_alias_core", kFaultAlias, Master::kCore, false); }, false},
-        {"fault_protocol_core", [] { return fault_readout("fault_protocol_core", kFaultProtocol, Master::kCore, false); }, false},
-        {"fault_timeout_core", [] { return fault_readout("fault_timeout_core", kFaultTimeout, Master::kCore, false); }, false},
-        {"fault_illegal_be_dbg", [] { return fault_readout("fault_illegal_be_dbg", kFaultIllegalBe, Master::kDbg, false); }, false},
-        {"fault_alias_dbg", [] { return fault_readout("fault_alias_dbg", kFaultAlias, Master::kDbg, false); }, false},
-        {"fault_timeout_dbg", [] { return fault_readout("fault_timeout_dbg", kFaultTimeout, Master::kDbg, false); }, false},
-        {"fault_protected_core", [] { return fault_readout("fault_protected_core", kFaultProtected, Master::kCore, false); }, true},
-        {"fault_protected_dbg", [] { return fault_readout("fault_protected_dbg", kFaultProtected, Master::kDbg, false); }, true},
-        {"rearm_second_fault", [] { return fault_readout("rearm_second_fault", kFaultIllegalBe, Master::kCore, true); }, false},
-        {"masked_codes", [] { return masked_codes(); }, false},
-        {"gcd_trace_readout", [] { return gcd_trace_readout(); }, false},
-        {"idle_after_reset", [] { return idle_after_reset(); }, false},
-        {"regs_identity", [] { return regs_identity(); }, false},
-        {"gcd_protect", [] { return run_gcd("gcd_protect", 9, Latency::kRandom, true); }, true},
-        {"random_core_protect", [] { return random_core("random_core_protect", 50000); }, true},
+        {"gcd_lat0", [] { return run_gcd("gcd_lat0", 1, Latency::k0, false); }, kBuildDefault},
+        {"gcd_lat1", [] { return run_gcd("gcd_lat1", 2, Latency::k1, false); }, kBuildDefault},
+        {"gcd_lat3", [] { return run_gcd("gcd_lat3", 3, Latency::k3, false); }, kBuildDefault},
+        {"gcd_latrand", [] { return run_gcd("gcd_latrand", 4, Latency::kRandom, false); }, kBuildDefault},
+        {"gcd_dbg_lat0", [] { return run_gcd("gcd_dbg_lat0", 5, Latency::k0, true); }, kBuildDefault},
+        {"gcd_dbg_lat1", [] { return run_gcd("gcd_dbg_lat1", 6, Latency::k1, true); }, kBuildDefault},
+        {"gcd_dbg_lat3", [] { return run_gcd("gcd_dbg_lat3", 7, Latency::k3, true); }, kBuildDefault},
+        {"gcd_dbg_latrand", [] { return run_gcd("gcd_dbg_latrand", 8, Latency::kRandom, true); }, kBuildDefault},
+        {"random_core", [] { return random_core("random_core", 200000); }, kBuildDefault},
+        {"timeout_core_m1", [] { return timeout_core("timeout_core_m1", -1, false); }, kBuildDefault | kBuildSmall},
+        {"timeout_core_eq", [] { return timeout_core("timeout_core_eq", 0, false); }, kBuildDefault | kBuildSmall},
+        {"timeout_core_p1", [] { return timeout_core("timeout_core_p1", 1, false); }, kBuildDefault | kBuildSmall},
+        {"timeout_dbg_m1", [] { return timeout_dbg("timeout_dbg_m1", -1); }, kBuildDefault | kBuildSmall},
+        {"timeout_dbg_eq", [] { return timeout_dbg("timeout_dbg_eq", 0); }, kBuildDefault | kBuildSmall},
+        {"timeout_dbg_p1", [] { return timeout_dbg("timeout_dbg_p1", 1); }, kBuildDefault | kBuildSmall},
+        {"timeout_core_dbg_pending_m1", [] { return timeout_core("timeout_core_dbg_pending_m1", -1, true); }, kBuildDefault | kBuildSmall},
+        {"timeout_core_dbg_pending_eq", [] { return timeout_core("timeout_core_dbg_pending_eq", 0, true); }, kBuildDefault | kBuildSmall},
+        {"timeout_core_dbg_pending_p1", [] { return timeout_core("timeout_core_dbg_pending_p1", 1, true); }, kBuildDefault | kBuildSmall},
+        {"be0110_halfword", [] { return be0110_halfword(); }, kBuildDefault},
+        {"hold_addr_change", [] { return hold_break("hold_addr_change", HoldBreak::kAddress); }, kBuildDefault},
+        {"hold_we_change", [] { return hold_break("hold_we_change", HoldBreak::kEnables); }, kBuildDefault},
+        {"hold_drop", [] { return hold_break("hold_drop", HoldBreak::kDrop); }, kBuildDefault},
+        {"reset_mid_pause", [] { return reset_mid_pause(); }, kBuildDefault},
+        {"reset_mid_dbg", [] { return reset_mid_dbg(); }, kBuildDefault},
+        {"same_word_write", [] { return same_word_write(); }, kBuildDefault},
+        {"dbg_back_to_back", [] { return dbg_back_to_back(); }, kBuildDefault},
+        {"dbg_behind_stalled_core", [] { return dbg_behind_stalled_core(); }, kBuildDefault},
+        {"gcd_heavy_dbg", [] { return dbg_latency("gcd_heavy_dbg", true); }, kBuildDefault},
+        {"dbg_latency_random", [] { return dbg_latency("dbg_latency_random", false); }, kBuildDefault},
+        {"fault_illegal_be_core", [] { return fault_readout("fault_illegal_be_core", kFaultIllegalBe, Master::kCore, false); }, kBuildDefault},
+        {"fault_alias_core", [] { return fault_readout("fault_alias_core", kFaultAlias, Master::kCore, false); }, kBuildDefault},
+        {"fault_protocol_core", [] { return fault_readout("fault_protocol_core", kFaultProtocol, Master::kCore, false); }, kBuildDefault},
+        {"fault_timeout_core", [] { return fault_readout("fault_timeout_core", kFaultTimeout, Master::kCore, false); }, kBuildDefault},
+        {"fault_illegal_be_dbg", [] { return fault_readout("fault_illegal_be_dbg", kFaultIllegalBe, Master::kDbg, false); }, kBuildDefault},
+        {"fault_alias_dbg", [] { return fault_readout("fault_alias_dbg", kFaultAlias, Master::kDbg, false); }, kBuildDefault},
+        {"fault_timeout_dbg", [] { return fault_readout("fault_timeout_dbg", kFaultTimeout, Master::kDbg, false); }, kBuildDefault},
+        {"fault_protected_core", [] { return fault_readout("fault_protected_core", kFaultProtected, Master::kCore, false); }, kBuildProtect},
+        {"fault_protected_dbg", [] { return fault_readout("fault_protected_dbg", kFaultProtected, Master::kDbg, false); }, kBuildProtect},
+        {"rearm_second_fault", [] { return fault_readout("rearm_second_fault", kFaultIllegalBe, Master::kCore, true); }, kBuildDefault},
+        {"masked_codes", [] { return masked_codes(); }, kBuildDefault},
+        {"gcd_trace_readout", [] { return gcd_trace_readout(); }, kBuildDefault},
+        {"idle_after_reset", [] { return idle_after_reset(); }, kBuildDefault | kBuildSmall},
+        {"regs_identity", [] { return regs_identity(); }, kBuildDefault | kBuildSmall},
+        {"gcd_protect", [] { return run_gcd("gcd_protect", 9, Latency::kRandom, true); }, kBuildProtect},
+        {"random_core_protect", [] { return random_core("random_core_protect", 50000); }, kBuildProtect},
+        {"dbg_latency_wait1", [] { return dbg_latency_wait("dbg_latency_wait1", 14, Latency::k1, 1); }, kBuildDefault},
+        {"dbg_latency_wait3", [] { return dbg_latency_wait("dbg_latency_wait3", 15, Latency::k3, 3); }, kBuildDefault},
+        {"dbg_latency_waitrand", [] { return dbg_latency_wait("dbg_latency_waitrand", 16, Latency::kRandom, 4); }, kBuildDefault},
+        {"boot_done_arming", [] { return boot_done_arming(); }, kBuildDefault | kBuildProtect | kBuildSmall},
+        // Small build: random traffic for at least 100,000 cycles against the model.
+        {"random_small", [] { return random_core("random_small", 50000, 20000, true); }, kBuildSmall},
     };
     return tests;
 }
@@ -1166,7 +1662,7 @@ int main(int argc, char** argv) {
             g_run_options.seed = std::stoull(arg.substr(seed_flag.size()));
         }
     }
-    const bool protect_build = harness_params().protect_top != 0;
+    const unsigned build = build_kind(harness_params());
     const std::vector<TestCase> tests = all_tests();
     if (argc < 2) {
         std::printf("usage: %s <test>|--list [+verilator+...]\n", argv[0]);
@@ -1174,12 +1670,16 @@ int main(int argc, char** argv) {
     }
     if (std::strcmp(argv[1], "--list") == 0) {
         for (const TestCase& test : tests) {
-            if (test.protect_only == protect_build) std::printf("%s\n", test.name);
+            if (test.builds & build) std::printf("%s\n", test.name);
         }
         return 0;
     }
     for (const TestCase& test : tests) {
         if (std::strcmp(argv[1], test.name) != 0) continue;
+        if (!(test.builds & build)) {
+            std::printf("FAIL %s: not a test of this build's parameters\n", test.name);
+            return 2;
+        }
         const auto start = std::chrono::steady_clock::now();
         const bool ok = test.run() && g_figure_failures == 0;
         const double seconds =
