@@ -7,6 +7,5 @@ Each line: what is missing, unmet or weak, and why.
 - The arbiter's rule that lets the core go first after a bring-up cycle cannot act at the top level (one bring-up access outstanding never presents two cycles in a row); only the arbiter unit test exercises it.
 - The trace's block of its array write in a re-arm cycle is not observable (the re-arm empties the trace), so no test can detect its removal.
 - The watchdog's hold at TIMEOUT (instead of wrapping) is unreachable at the top level, where the abort drops the request; only the reasoning in the RTL comment covers it.
-- Bring-up latency and core cost with memory wait states ("both figures grow by the wait states of the access in progress") are not measured; only the zero-wait figures are.
 - `kg_sync2` has no bound checker; its unit test covers its two-cycle latency and reset.
 - The companion blocks (lockstep comparator, JTAG-to-request/grant loader, memory scrubber, interrupt-latency monitor) are not built; they are later work, each its own block.
