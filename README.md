@@ -23,9 +23,10 @@ What it does, with no cycle added to a granted core access:
   read through the bring-up port; `fault` is a sticky, registered interrupt
   level.
 
-The specification is [doc/spec.rst](doc/spec.rst): ports, cycle rules, check
-and fault codes, arbitration, watchdog, register map, trace format, reset and
-the targets with the make target that measures each.
+The specification, *kite-guard memory-port guard: specification* (in `doc/`),
+gives the ports, cycle rules, check and fault codes, arbitration, watchdog,
+register map, trace format, reset and the targets with the make target that
+measures each.
 
 ## What works today
 
@@ -45,20 +46,23 @@ runs:
   instruction-set model running a hand-assembled GCD routine
   (`tests/cases/gcd.lst`), random core and bring-up traffic on the seeds of
   `tests/cases/seeds.txt`, the named corner cases, and the measured targets
-  below.
+  below. It runs in three builds: the default parameters; `PROTECT_TOP` 64;
+  and `ADDR_W` 16, `RAM_BYTES_LOG2` 10, `TIMEOUT` 17, `TRACE_DEPTH` 4,
+  `PROTECT_TOP` 32.
 
 Figures measured by `make test` (top-level tests; each fails the run when
 missed):
 
 | target | figure |
 |---|---|
-| illegal enable patterns blocked, 200,000+ random core requests | 100% |
-| aborts at exactly TIMEOUT un-granted cycles | every abort at 256 |
-| idle after reset from random initial state, 100 seeds | 1 cycle (target 4) |
+| illegal enable patterns blocked, 200,000+ random core requests, counted per request | 100% |
+| aborts at exactly TIMEOUT un-granted cycles | every abort at 256 (at 17 in the small build) |
+| idle after reset from random initial state, 100 seeds | within 4 cycles (bound checker on the design's state); 1 cycle on the design's outputs with the model's state |
 | bring-up latency, full core load, zero-wait memory, 10,000+ accesses | at most 3 cycles |
 | core pause cycles per bring-up RAM access, same conditions | at most 1 |
+| bring-up latency / core cost with RAM wait states 1, 3 and random 0..4 (3,000 accesses each) | exactly 3 + *R* + *W* / 1 + *W* per access, as specified: at most 5/2, 9/4, 11/5 |
 
-What is not done yet is in [KNOWN_ISSUES.md](KNOWN_ISSUES.md).
+What is not done yet is in the known-issues list, `KNOWN_ISSUES.md`.
 
 ## Commands
 
@@ -97,6 +101,9 @@ GNU make; OpenROAD flow scripts and the sky130A kit for `make pnr`.
 Instantiate `kite_guard` between the core and the memory system; connect the
 core's memory pause input to `s_core_pause`. `rst` is synchronous and active
 high, already synchronized to `clk`; `boot_done` may be asynchronous. The
-memory must ignore `m_mem_grant` while `m_mem_req` is low. Parameters and their
+memory must ignore `m_mem_grant` while `m_mem_req` is low. If the core's next
+address depends combinationally on its pause input, the memory's grant must not
+depend combinationally on `m_mem_addr` or `m_mem_we`, or a loop forms outside
+the guard. Parameters and their
 legal ranges are in the specification; an illegal value stops elaboration with
 a module name such as `kite_guard_TIMEOUT_out_of_range`.
