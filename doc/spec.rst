@@ -169,7 +169,8 @@ Top-level ports
    * - ``s_dbg_grant``
      - out
      - 1
-     - request accepted at this edge (from registered state)
+     - request accepted at this edge (from registered state; low while ``rst``
+       is high)
    * - ``s_dbg_rvalid``
      - out
      - 1

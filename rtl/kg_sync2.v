@@ -7,8 +7,9 @@ module kg_sync2 (
 );
   `include "kg_defs.vh"
 
-  // async_reg marks the pair as a synchronizer, so that synthesis keeps both
-  // flops and CDC and timing tools see the first one as a metastable capture.
+  // async_reg is a marker attribute naming the pair as a synchronizer for
+  // synthesis and CDC tools that read it; no tool in this flow has been checked
+  // to act on it.
   (* async_reg = "true" *)reg meta_reg;
   (* async_reg = "true" *)reg sync_reg;
 
