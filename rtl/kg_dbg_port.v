@@ -105,8 +105,10 @@ module kg_dbg_port #(
   // enables equal the requested ones and the slot keeps the requested ones.
   wire unused_we_safe = &{1'b0, cls_we_safe};
 
-  // Registered only: the slot is free and no bring-up read data is still due.
-  assign s_dbg_grant = ~slot_valid_reg & ~dphase_reg;
+  // Registered state only: the slot is free and no bring-up read data is still
+  // due. Held low in reset, as the reset edge clears the slot and would drop a
+  // request accepted there without a response.
+  assign s_dbg_grant = ~slot_valid_reg & ~dphase_reg & ~rst;
   assign accept = s_dbg_req & s_dbg_grant;
 
   // The register window decodes only the low page; anything above it is no

@@ -1,5 +1,6 @@
 // Transaction trace: records every memory-port transaction record, freezes on
-// the first fault enabled in the mask, and reads out oldest entry first.
+// the first fault enabled in the mask (a record's or a refused bring-up
+// request's), and reads out oldest entry first.
 module kg_trace #(
     parameter integer TRACE_DEPTH = 32
 ) (
@@ -7,6 +8,7 @@ module kg_trace #(
     input wire rst,
     input wire rec_valid,
     input wire [95:0] rec_data,
+    input wire [38:0] fev_b,
     input wire [7:0] fault_mask,
     input wire rearm,
     input wire freeze,
@@ -22,6 +24,7 @@ module kg_trace #(
   localparam integer TCW = $clog2(TRACE_DEPTH + 1);
   localparam integer WORD_W = 32;
   localparam integer REC_CODE_W = KG_REC_WAIT_LSB - KG_REC_CODE_LSB;
+  localparam integer FEV_CODE_W = KG_FEV_VALID_BIT - KG_FEV_CODE_LSB;
   localparam [TIW-1:0] PTR_STEP = 1;
   localparam [TCW-1:0] COUNT_STEP = 1;
   localparam [TCW-1:0] COUNT_FULL = TRACE_DEPTH[TCW-1:0];
@@ -39,6 +42,8 @@ module kg_trace #(
 
   wire [REC_CODE_W-1:0] rec_code;
   wire rec_reported;
+  wire [FEV_CODE_W-1:0] fev_b_code;
+  wire fev_b_reported;
   wire store_wr_en;
   wire [TIW-1:0] oldest_ptr;
   wire [TIW-1:0] store_rd_addr;
@@ -47,6 +52,12 @@ module kg_trace #(
 
   assign rec_code = rec_data[KG_REC_CODE_LSB+:REC_CODE_W];
   assign rec_reported = (rec_code != KG_FAULT_NONE) & fault_mask[rec_code];
+
+  // A refused bring-up request never makes a record; only its valid flag and
+  // code decide a freeze, and the fault logger keeps its other fields.
+  assign fev_b_code = fev_b[KG_FEV_CODE_LSB+:FEV_CODE_W];
+  assign fev_b_reported = fev_b[KG_FEV_VALID_BIT] & fault_mask[fev_b_code];
+  wire unused_fev_b_fields = &{1'b0, fev_b[KG_FEV_OWNER_BIT:KG_FEV_WE_LSB]};
 
   // A re-arm discards the record of its own cycle together with the old content.
   assign store_wr_en = rec_valid & ~frozen_reg & ~rearm;
@@ -66,6 +77,11 @@ module kg_trace #(
       if (rec_reported) begin
         frozen_next = 1'b1;
       end
+    end
+    // The cycle's record, if any, is still written (the store enable ignores
+    // fev_b), so the frozen trace ends with the transactions of this cycle.
+    if (!rearm && !frozen_reg && fev_b_reported) begin
+      frozen_next = 1'b1;
     end
     // Freeze-now acts last, so a re-arm and a freeze in one write leave the
     // trace empty and frozen.

@@ -328,6 +328,7 @@ module kite_guard #(
       .rst(rst),
       .rec_valid(rec_valid),
       .rec_data(rec_data),
+      .fev_b(fev_b),
       .fault_mask(fault_mask),
       .rearm(trace_rearm),
       .freeze(trace_freeze),

@@ -152,6 +152,12 @@ module kg_dbg_port_sva #(
       s_dbg_grant |-> ((outstanding_reg == 2'd0) || ((outstanding_reg == 2'd1) && s_dbg_rvalid)))
   else $error("dbg_port: s_dbg_grant with an access outstanding");
 
+  // Nothing is accepted at a reset edge, so the grant is low in every reset cycle, also the first
+  // one, whose other outputs still show the state from before.
+  a_dbg_port_grant_in_reset :
+  assert property (@(posedge clk) rst |-> !s_dbg_grant)
+  else $error("dbg_port: s_dbg_grant high while rst is high");
+
   a_dbg_port_grant :
   assert property (@(posedge clk) disable iff (rst || !seen_reset_reg) s_dbg_grant == model_grant)
   else $error("dbg_port: s_dbg_grant %b, expected %b", s_dbg_grant, model_grant);

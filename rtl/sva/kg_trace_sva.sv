@@ -1,5 +1,6 @@
 // Bound checker for kg_trace, from the specification's Trace section.
-// A shadow trace (entries, pointer, count, frozen) predicts the count, the flag and the read-out.
+// A shadow trace (entries, pointer, count, frozen) predicts the count, the flag and the read-out;
+// a reported refused bring-up request (fev_b) freezes it after the cycle's record is written.
 module kg_trace_sva #(
     parameter integer TRACE_DEPTH = 32
 ) (
@@ -7,6 +8,7 @@ module kg_trace_sva #(
     input wire rst,
     input wire rec_valid,
     input wire [95:0] rec_data,
+    input wire [38:0] fev_b,
     input wire [7:0] fault_mask,
     input wire rearm,
     input wire freeze,
@@ -43,15 +45,23 @@ module kg_trace_sva #(
   logic shadow_frozen_reg;
   logic frozen_by_fault_reg;
   logic [95:0] fault_entry_reg;
+  logic [95:0] newest_entry_reg;
 
   logic [2:0] rec_code;
   logic rec_reported;
+  logic [2:0] fev_b_code;
+  logic fev_b_reported;
+  logic shadow_write;
   logic [IndexW-1:0] shadow_rd_slot;
   logic [31:0] shadow_rd_data;
 
   always_comb begin
     rec_code = rec_data[KG_REC_CODE_LSB+:3];
     rec_reported = (rec_code != KG_FAULT_NONE) && fault_mask[rec_code];
+    fev_b_code = fev_b[KG_FEV_CODE_LSB+:3];
+    fev_b_reported = fev_b[KG_FEV_VALID_BIT] && (fev_b_code != KG_FAULT_NONE)
+        && fault_mask[fev_b_code];
+    shadow_write = !rearm && !shadow_frozen_reg && rec_valid;
     // Entry i sits i places after the oldest one, count places behind the write pointer.
     shadow_rd_slot = shadow_wr_ptr_reg - IndexW'(shadow_count_reg) + rd_index;
     if (CountW'(rd_index) < shadow_count_reg)
@@ -70,14 +80,19 @@ module kg_trace_sva #(
         shadow_count_reg <= '0;
         shadow_frozen_reg <= 1'b0;
         frozen_by_fault_reg <= 1'b0;
-      end else if (!shadow_frozen_reg && rec_valid) begin
-        shadow_entry_reg[shadow_wr_ptr_reg] <= rec_data;
-        shadow_wr_ptr_reg <= shadow_wr_ptr_reg + 1'b1;
-        if (shadow_count_reg != CountW'(TRACE_DEPTH)) shadow_count_reg <= shadow_count_reg + 1'b1;
-        if (rec_reported) begin
+      end else if (!shadow_frozen_reg) begin
+        if (shadow_write) begin
+          shadow_entry_reg[shadow_wr_ptr_reg] <= rec_data;
+          newest_entry_reg <= rec_data;
+          shadow_wr_ptr_reg <= shadow_wr_ptr_reg + 1'b1;
+          if (shadow_count_reg != CountW'(TRACE_DEPTH)) shadow_count_reg <= shadow_count_reg + 1'b1;
+        end
+        // fev_a comes before fev_b: either freezes with the cycle's record, if any, as newest entry;
+        // a refused request alone leaves the newest entry of the cycles before.
+        if ((shadow_write && rec_reported) || fev_b_reported) begin
           shadow_frozen_reg <= 1'b1;
           frozen_by_fault_reg <= 1'b1;
-          fault_entry_reg <= rec_data;
+          fault_entry_reg <= shadow_write ? rec_data : newest_entry_reg;
         end
       end
       if (freeze) shadow_frozen_reg <= 1'b1;
@@ -110,13 +125,15 @@ module kg_trace_sva #(
   ))
   else $error("trace: written or released while frozen");
 
+  // The first enabled fault's transaction, or for a refused bring-up request the last record up
+  // to its cycle; an empty frozen trace has no newest entry.
   a_trace_newest_is_fault :
   assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
       (frozen && frozen_by_fault_reg && (count != '0)
       && (CountW'(rd_index) == count - 1'b1)) |-> (rd_data == entry_word(
       fault_entry_reg, rd_word
   )))
-  else $error("trace: newest entry of the frozen trace is not the first enabled fault");
+  else $error("trace: newest entry of the frozen trace is not the last record before its fault");
 
   a_trace_rd_data :
   assert property (@(posedge clk) disable iff (rst || !seen_reset_reg) rd_data == shadow_rd_data)
@@ -135,6 +152,10 @@ module kg_trace_sva #(
 
   c_trace_frozen_by_fault :
   cover property (@(posedge clk) disable iff (rst) frozen && frozen_by_fault_reg);
+  c_trace_frozen_by_fev_b :
+  cover property (@(posedge clk) disable iff (rst) !frozen && !rearm && fev_b_reported);
+  c_trace_fev_b_with_record :
+  cover property (@(posedge clk) disable iff (rst) !frozen && !rearm && fev_b_reported && rec_valid);
   c_trace_wrapped :
   cover property (@(posedge clk) disable iff (rst) rec_valid && !frozen && (32'(count) == TRACE_DEPTH));
 
@@ -147,6 +168,7 @@ bind kg_trace kg_trace_sva #(
     .rst(rst),
     .rec_valid(rec_valid),
     .rec_data(rec_data),
+    .fev_b(fev_b),
     .fault_mask(fault_mask),
     .rearm(rearm),
     .freeze(freeze),

@@ -44,6 +44,7 @@ module kite_guard_sva #(
     input wire dreq_valid,
     input wire [ADDR_W-1:0] dreq_addr,
     input wire [3:0] dreq_we,
+    input wire [31:0] dreq_wdata,
     input wire dbg_done,
     input wire dbg_rdata_valid,
     input wire [$clog2(TRACE_DEPTH+1)-1:0] trace_count
@@ -78,6 +79,7 @@ module kite_guard_sva #(
   logic idle_now;
   logic dbg_accept;
   logic dbg_first_req;
+  logic owner_dbg;
   logic [38:0] model_fev_a;
 
   // Protection state at the start of each master's current request: a request checked before
@@ -85,6 +87,7 @@ module kite_guard_sva #(
   logic core_start_armed_reg;
   logic dbg_start_armed_reg;
   logic ungranted_prev_reg;
+  logic owner_dbg_prev_reg;
   logic host_waiting_reg;
   logic [1:0] dbg_outstanding_reg;
   logic latency_active_reg;
@@ -106,7 +109,12 @@ module kite_guard_sva #(
     port_is_core_request = s_core_req && (m_mem_addr == s_core_addr_next)
         && (m_mem_we == s_core_we_next);
     port_is_dbg_request = dreq_valid && (m_mem_addr == dreq_addr) && (m_mem_we == dreq_we);
-    idle_now = s_dbg_grant && !dreq_valid && !s_dbg_rvalid && !dbg_rdata_valid
+    // Port owner by the Arbiter section's rules: locked to last cycle's owner after an
+    // un-granted cycle, else the bring-up wins unless it owned the port last cycle.
+    owner_dbg = ungranted_prev_reg ? owner_dbg_prev_reg
+        : (dreq_valid && !(s_core_req && owner_dbg_prev_reg));
+    // The grant is held low in reset, so there it does not show the slot; after reset it does.
+    idle_now = (s_dbg_grant || rst) && !dreq_valid && !s_dbg_rvalid && !dbg_rdata_valid
         && (wait_count == 9'd0) && !abort_now && (s_core_rdata == 32'd0) && !fault
         && (fault_code == KG_FAULT_NONE) && (trace_count == '0) && !trace_frozen;
     dbg_accept = s_dbg_req && s_dbg_grant;
@@ -126,6 +134,7 @@ module kite_guard_sva #(
     if (dbg_accept) dbg_start_armed_reg <= protect_armed_reg;
     if (rst) begin
       ungranted_prev_reg <= 1'b0;
+      owner_dbg_prev_reg <= 1'b0;
       host_waiting_reg <= 1'b0;
       dbg_outstanding_reg <= 2'd0;
       latency_active_reg <= 1'b0;
@@ -133,6 +142,7 @@ module kite_guard_sva #(
       idle_seen_reg <= 1'b0;
     end else begin
       ungranted_prev_reg <= port_ungranted;
+      owner_dbg_prev_reg <= owner_dbg;
       host_waiting_reg <= s_dbg_req && !s_dbg_grant;
       dbg_outstanding_reg <= dbg_outstanding_reg + 2'(dbg_accept) - 2'(s_dbg_rvalid);
       if (since_reset_reg != 3'd0) begin
@@ -184,7 +194,15 @@ module kite_guard_sva #(
       || (port_is_dbg_request && !dbg_start_armed_reg)))
   else $error("top: write %b reached the protected region at %h", m_mem_we, m_mem_addr);
 
-  // Write data is outside the core's hold rule, so a changed core write data is passed through.
+  // Address and write data show the owner's request, also while m_mem_req is low.
+  a_top_port_owner :
+  assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
+      owner_dbg ? ((m_mem_addr == dreq_addr) && (m_mem_wdata == dreq_wdata))
+      : ((m_mem_addr == s_core_addr_next) && (m_mem_wdata == s_core_wdata)))
+  else $error("top: memory port does not show the %s request", owner_dbg ? "bring-up" : "core");
+
+  // Write data is outside the core's hold rule, so a core owner's changed write data is passed
+  // through; a bring-up request's data comes from its slot and stays.
   a_top_port_stable :
   assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
       port_ungranted |=> abort_now || (creq_hold_break && (m_mem_addr == s_core_addr_next))
@@ -194,10 +212,14 @@ module kite_guard_sva #(
       m_mem_we
   ) && ($stable(
       m_mem_wdata
-  ) || !$stable(
+  ) || (!owner_dbg && !$stable(
       s_core_wdata
-  ))))
+  )))))
   else $error("top: memory-port request changed while un-granted");
+
+  a_top_rdata_after_reset :
+  assert property (@(posedge clk) rst |=> (s_core_rdata == 32'd0))
+  else $error("top: s_core_rdata %h in the cycle after a reset cycle", s_core_rdata);
 
   a_top_abort_at_timeout :
   assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
@@ -334,6 +356,7 @@ bind kite_guard kite_guard_sva #(
     .dreq_valid(u_dbg_port.dreq_valid),
     .dreq_addr(u_dbg_port.dreq_addr),
     .dreq_we(u_dbg_port.dreq_we),
+    .dreq_wdata(u_dbg_port.dreq_wdata),
     .dbg_done(u_arbiter.dbg_done),
     .dbg_rdata_valid(u_arbiter.dbg_rdata_valid),
     .trace_count(u_trace.count)

@@ -369,8 +369,9 @@ Comb KgModelImpl::comb(const KgInputs& raw) const {
     c.fev_a.addr = rec.addr;
     c.fev_a.we = rec.we;
 
-    // Bring-up port: accept and the request decision of the accept cycle.
-    out.dbg_grant = !slot_valid_reg_ && !arb_dbg_dphase_reg_;
+    // Bring-up port: accept and the request decision of the accept cycle. The grant is
+    // low while rst is high, so a host never sees a request taken at a reset edge.
+    out.dbg_grant = !raw.rst && !slot_valid_reg_ && !arb_dbg_dphase_reg_;
     c.accept = raw.dbg_req && out.dbg_grant;
     const uint32_t dbg_window = (dbg_addr >> (aw - 3)) & 0x7u;
     c.accept_kind = SlotKind::Local;
@@ -548,18 +549,23 @@ void KgModelImpl::step(const KgInputs& raw) {
     }
     if (c.rec_valid) max_wait_reg_ = std::max(max_wait_reg_, c.rec.wait);
 
-    // kg_trace: re-arm, else record (and freeze on an enabled fault), then freeze-now.
+    // kg_trace: a re-arm wins; otherwise an armed trace writes the record (freezing on an
+    // enabled code) and freezes on a reported refused bring-up request (fev_b); freeze-now last.
     const uint32_t depth = uint32_t(params_.trace_depth);
+    const bool trace_armed = !trace_frozen_reg_;
     if (c.trace_rearm) {
         trace_ptr_reg_ = 0;
         trace_count_reg_ = 0;
         trace_frozen_reg_ = false;
-    } else if (!trace_frozen_reg_ && c.rec_valid) {
-        trace_store_[trace_ptr_reg_] = c.rec.words();
-        trace_ptr_reg_ = (trace_ptr_reg_ + 1) % depth;
-        trace_count_reg_ = std::min(trace_count_reg_ + 1, depth);
-        if (c.rec.code != kFaultNone && ((mask_this_cycle >> c.rec.code) & 1u))
-            trace_frozen_reg_ = true;
+    } else if (trace_armed) {
+        if (c.rec_valid) {
+            trace_store_[trace_ptr_reg_] = c.rec.words();
+            trace_ptr_reg_ = (trace_ptr_reg_ + 1) % depth;
+            trace_count_reg_ = std::min(trace_count_reg_ + 1, depth);
+            if (c.rec.code != kFaultNone && ((mask_this_cycle >> c.rec.code) & 1u))
+                trace_frozen_reg_ = true;
+        }
+        if (c.fev_b.valid && ((mask_this_cycle >> c.fev_b.code) & 1u)) trace_frozen_reg_ = true;
     }
     if (c.trace_freeze) trace_frozen_reg_ = true;
 

@@ -178,16 +178,19 @@ void test_reset_and_idle() {
     b.dbg(true, 0x20, 0x0, 0);
     for (int i = 0; i < 5; ++i) b.tick();
     CHECK(b, b.model.idle(), 0);
-    // Reset held for two cycles with the core path live: checked and forwarded.
+    // Reset held for two cycles with the core path live: checked and forwarded. The
+    // bring-up grant is low while rst is high, even with the slot empty.
     b.in.rst = true;
     b.in.mem_grant = true;
     b.core(true, 0x30, 0x6, 0xAA);
     CHECK(b, b.out().mem_req, 1);
+    CHECK(b, b.out().dbg_grant, 0);
     b.tick();
     CHECK(b, b.model.idle(), 1);
     CHECK(b, b.out().mem_req, 1);
     CHECK(b, b.out().mem_we, 0);  // 0110 is illegal in every window
     CHECK(b, b.out().core_grant, 1);
+    CHECK(b, b.out().dbg_grant, 0);  // slot empty, still low in reset
     b.tick();
     b.in = KgInputs();
     b.cycle = 0;
@@ -238,6 +241,23 @@ void test_reset_and_idle() {
     CHECK(b, b.model.idle(), 1);
     CHECK(b, b.out().fault, 0);
     CHECK(b, reg_read(b, kFaultStatus), 0);
+    // A request held through a reset is not accepted at a reset edge: it is accepted in
+    // the first cycle after reset and answered as if presented there.
+    b.in.rst = true;
+    b.dbg(true, b.regs(kCycle), 0x0, 0);
+    for (int t = 0; t < 3; ++t) {
+        CHECK(b, b.out().dbg_grant, 0);
+        b.tick();
+    }
+    b.in.rst = false;
+    b.cycle = 0;
+    CHECK(b, b.out().dbg_grant, 1);
+    b.tick();
+    b.dbg(false);
+    CHECK(b, b.out().dbg_grant, 0);  // slot full
+    b.tick();
+    CHECK(b, b.out().dbg_rvalid, 1);
+    CHECK(b, b.out().dbg_rdata, 1);  // served in cycle 1 after reset
 }
 
 // Granted core access, zero-wait memory (diagram).
@@ -596,6 +616,64 @@ void test_core_drop_in_abort_cycle() {
     CHECK(b, b.out().fault_code, kProtocol);
 }
 
+// A core owner that changes its request in the abort cycle: the new request is completed
+// by the abort (s_core_grant high, nothing on the memory port even with a grant in that
+// cycle, zero data phase) and recorded with PROTOCOL and the timed-out flag. With the
+// change earlier, the new request inherits the count and is aborted at the same cycle.
+void test_core_hold_break_in_abort_cycle(bool write, int break_cycle) {
+    KgParams p;
+    p.timeout = 6;
+    Bench b(std::string("hold break in cycle ") + std::to_string(break_cycle) + " of an abort, " +
+                (write ? "write" : "read"),
+            p);
+    const uint32_t a = 0x60, changed = 0x61;
+    const uint8_t we = write ? 0xF : 0x0;
+    const uint8_t changed_we = write ? 0x3 : 0x0;
+    for (int t = 0; t <= p.timeout; ++t) {
+        const bool broken = t >= break_cycle;
+        b.core(true, broken ? changed : a, broken ? changed_we : we, broken ? 0x2222u : 0x1111u);
+        b.in.mem_grant = t == p.timeout;  // a grant in the abort cycle is ignored
+        b.in.mem_rdata = kJunk;
+        const KgOutputs o = b.out();
+        if (t < p.timeout) {
+            CHECK(b, o.mem_req, 1);
+            CHECK(b, o.mem_addr, broken ? changed : a);
+            CHECK(b, o.mem_we, broken ? 0 : we);
+            CHECK(b, o.core_pause, 1);
+        } else {
+            CHECK(b, o.mem_req, 0);
+            CHECK(b, o.mem_we, 0);
+            CHECK(b, o.mem_addr, changed);
+            CHECK(b, o.core_grant, 1);
+            CHECK(b, o.core_pause, 0);
+        }
+        b.tick();
+    }
+    // The next request is an ordinary one: no PROTOCOL carried, a new count.
+    b.core(true, 0x62, 0xF, 0x3333);
+    b.in.mem_grant = true;
+    b.in.mem_rdata = kJunk;
+    KgOutputs o = b.out();
+    CHECK(b, o.core_rdata, 0);  // the aborted data phase returns zero
+    CHECK(b, o.mem_req, 1);
+    CHECK(b, o.mem_we, 0xF);
+    CHECK(b, o.core_grant, 1);
+    CHECK(b, o.fault, 1);
+    CHECK(b, o.fault_code, kProtocol);
+    CHECK(b, o.trace_frozen, 1);
+    b.tick();
+    b.core(false);
+    CHECK(b, reg_read(b, kTraceCtrl), (1u << 8) | 1u);
+    CHECK(b, reg_read(b, trace_offset(0, 0)), entry_word0(changed, true, false));
+    CHECK(b, reg_read(b, trace_offset(0, 1)), 0x2222u);
+    CHECK(b, reg_read(b, trace_offset(0, 2)),
+          entry_word2(changed_we, kProtocol, uint32_t(p.timeout), uint32_t(p.timeout)));
+    CHECK(b, reg_read(b, kFaultInfo), kProtocol | (uint32_t(changed_we) << 4));
+    CHECK(b, reg_read(b, kFaultAddr), changed);
+    CHECK(b, reg_read(b, kFaultCount), 1);
+    CHECK(b, reg_read(b, kFaultStatus), 1u | (1u << kProtocol));
+}
+
 // A timed-out request that already had a check code keeps it; it is reported once.
 void test_abort_keeps_check_code() {
     KgParams p;
@@ -820,6 +898,7 @@ void test_decision_table() {
             CHECK(b, o.mem_we, stolen ? row.we : 0);
             CHECK(b, o.fault, row.fault != kNone && t >= 2);
             CHECK(b, o.fault_code, t >= 2 ? row.fault : 0);
+            CHECK(b, o.trace_frozen, row.fault != kNone && t >= 2);
             b.tick();
             if (o.core_grant) ++core_addr;
         }
@@ -829,7 +908,15 @@ void test_decision_table() {
             CHECK(b, reg_read(b, kFaultAddr), row.addr);
             CHECK(b, reg_read(b, kFaultTime), uint32_t(base + 1));
             CHECK(b, reg_read(b, kFaultCount), 1);
-            CHECK(b, reg_read(b, kTraceCtrl), 6u << 8);  // refused requests are not recorded
+            // Refused requests are not recorded; the fault event of cycle 1 freezes the
+            // trace after that cycle's core record, so it holds the core records of
+            // cycles 0 and 1 only.
+            CHECK(b, reg_read(b, kTraceCtrl), (2u << 8) | 1u);
+            CHECK(b, reg_read(b, trace_offset(1, 0)), entry_word0(0x401, false, false));
+            CHECK(b, reg_read(b, trace_offset(1, 2)), entry_word2(0x0, kNone, 0, uint32_t(base + 1)));
+            CHECK(b, reg_read(b, trace_offset(2, 0)), 0);
+        } else {
+            CHECK(b, reg_read(b, kTraceCtrl), 6u << 8);  // a memory kind: 5 core, 1 bring-up
         }
     }
     {
@@ -1035,13 +1122,42 @@ void test_trace() {
     CHECK(b, (reg_read(b, trace_offset(0, 2)) >> 4) & 0x7, kIllegalBe);
     CHECK(b, reg_read(b, kFaultStatus), 0);
     CHECK(b, reg_read(b, kFaultCount), 0);
-    // A refused bring-up request is a fault event but not a record: no freeze.
+    // A refused bring-up request is a fault event but not a record. Masked, it neither
+    // reports nor freezes; reported, it freezes the armed trace without adding an entry.
+    Response r = dbg_access(b, b.alias_bit() | 0x5, 0x6, 0);
+    CHECK(b, r.resp, kBlocked);
+    CHECK(b, b.out().fault, 0);
+    CHECK(b, b.out().trace_frozen, 0);
     reg_write(b, kFaultMask, 0x3E);
-    Response r = dbg_access(b, b.alias_bit() | 0x5, 0x0, 0);
+    r = dbg_access(b, b.alias_bit() | 0x5, 0x0, 0);
     CHECK(b, r.resp, kDecode);
     CHECK(b, b.out().fault_code, kAlias);
+    CHECK(b, b.out().trace_frozen, 1);
+    CHECK(b, reg_read(b, kTraceCtrl), (1u << 8) | 1u);
+    CHECK(b, reg_read(b, kFaultInfo), kAlias | (1u << 3));
+    CHECK(b, reg_read(b, kFaultAddr), b.alias_bit() | 0x5);
+    // While frozen, another refused request changes nothing in the trace.
+    r = dbg_access(b, 0x5, 0x9, 0);
+    CHECK(b, r.resp, kBlocked);
+    CHECK(b, reg_read(b, kTraceCtrl), (1u << 8) | 1u);
+    CHECK(b, reg_read(b, kFaultCount), 2);
+    // Re-armed, records go in again; a refused request with a core record in the same
+    // cycle keeps that record as the newest entry.
+    reg_write(b, kTraceCtrl, 0x1);
     CHECK(b, b.out().trace_frozen, 0);
-    CHECK(b, reg_read(b, kTraceCtrl), 1u << 8);
+    b.in.mem_grant = true;
+    const int refused_base = b.cycle;
+    for (int t = 0; t < 4; ++t) {
+        b.dbg(t == 0, 0x6, 0xB, 0);
+        b.core(true, uint32_t(0xA0 + t), 0x0, uint32_t(0xB0 + t));
+        CHECK(b, b.out().trace_frozen, t >= 2);
+        b.tick();
+    }
+    b.core(false);
+    CHECK(b, reg_read(b, kTraceCtrl), (2u << 8) | 1u);
+    CHECK(b, reg_read(b, trace_offset(1, 0)), entry_word0(0xA1, false, false));
+    CHECK(b, reg_read(b, trace_offset(1, 1)), 0xB1);
+    CHECK(b, reg_read(b, trace_offset(1, 2)), entry_word2(0x0, kNone, 0, uint32_t(refused_base + 1)));
 }
 
 // Fault logger: fev_a before fev_b in one cycle, masking, saturation, longest wait.
@@ -1063,6 +1179,10 @@ void test_fault_logger() {
         CHECK(b, reg_read(b, kFaultTime), uint32_t(base + 1));
         CHECK(b, reg_read(b, kFaultStatus), masked ? 0x09 : 0x0D);
         CHECK(b, reg_read(b, kFaultCount), masked ? 1 : 2);
+        // Frozen either way: by the record's code, or by fev_b after the masked record.
+        CHECK(b, b.out().trace_frozen, 1);
+        CHECK(b, reg_read(b, kTraceCtrl), (1u << 8) | 1u);
+        CHECK(b, reg_read(b, trace_offset(0, 2)), entry_word2(0xA, kIllegalBe, 0, uint32_t(base + 1)));
         // A later fault leaves the first-fault record alone.
         core_granted(b, 0x23, 0x0);
         core_granted(b, 0x24, 0x5);
@@ -1116,6 +1236,10 @@ int main() {
         test_core_abort(timeout, timeout + 1000, true);
     }
     test_core_drop_in_abort_cycle();
+    for (bool write : {false, true}) {
+        test_core_hold_break_in_abort_cycle(write, 6);
+        test_core_hold_break_in_abort_cycle(write, 3);
+    }
     test_abort_keeps_check_code();
     for (int offset : {-1, 0, 1}) test_dbg_abort(offset);
     test_cycle_steal();

@@ -281,6 +281,9 @@ bool Bench::step() {
     if (!compare_on_) in.mem_grant = false;
     out = dut_->eval(in);
     model_out = model.eval(in);
+    // Bring-up port: the grant is low while rst is high, from the first reset cycle on
+    // (nothing is accepted at a reset edge).
+    if (rst && out.dbg_grant) return fail("s_dbg_grant high while rst is high");
     if (compare_on_ && !compare(model_out, out)) return false;
     if (compare_on_ && !check_invariants()) return false;
     if (first.mem_req != out.mem_req || first.mem_addr != out.mem_addr ||
@@ -297,10 +300,21 @@ bool Bench::step() {
             ++figures.core_requests;
             figures.core_we_seen |= 1u << in.core_we;
             if (!legal_enables(in.core_we)) ++figures.illegal_presented;
+            leak_counted_ = false;
         }
-        if (in.core_req && !legal_enables(in.core_we) && out.mem_req && out.mem_we == in.core_we) {
-            figures.illegal_lanes_leaked += __builtin_popcount(in.core_we);
+        // Leaked: any lane of the illegal pattern on m_mem_we, not only the whole pattern, in
+        // a cycle where the port does not carry the bring-up's accepted RAM access (whose
+        // legal enables may share lanes with the paused core's pattern).
+        const DbgAccess* dbg_outstanding = dbg.outstanding();
+        const bool dbg_on_port = dbg_outstanding && in_ram_window(params, dbg_outstanding->addr & addr_mask(params)) &&
+                                 out.mem_addr == (dbg_outstanding->addr & addr_mask(params)) &&
+                                 out.mem_we == (dbg_outstanding->we & 0xF) && out.mem_wdata == dbg_outstanding->wdata;
+        const uint8_t leaked_lanes = out.mem_req && !dbg_on_port ? uint8_t(out.mem_we & in.core_we & 0xF) : 0;
+        if (in.core_req && !legal_enables(in.core_we) && leaked_lanes) {
+            figures.illegal_lanes_leaked += __builtin_popcount(leaked_lanes);
             ++figures.illegal_leak_cycles;
+            if (!leak_counted_) ++figures.illegal_requests_leaked;
+            leak_counted_ = true;
         }
         if (out.mem_req && !legal_enables(out.mem_we)) ++figures.illegal_mem_cycles;
         if (out.core_pause) ++figures.core_pause_cycles;

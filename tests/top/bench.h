@@ -30,7 +30,8 @@ struct Figures {
     uint64_t illegal_presented = 0;      // core requests with an illegal pattern
     uint64_t illegal_lanes_leaked = 0;   // lanes of an illegal pattern on m_mem_we with m_mem_req
     uint64_t illegal_mem_cycles = 0;     // m_mem_req cycles with an illegal m_mem_we
-    uint64_t illegal_leak_cycles = 0;    // cycles an illegal core pattern reached m_mem_we     // m_mem_req cycles with an illegal m_mem_we
+    uint64_t illegal_leak_cycles = 0;    // cycles any lane of an illegal core pattern reached m_mem_we
+    uint64_t illegal_requests_leaked = 0;  // illegal-pattern core requests with such a cycle
     std::map<uint64_t, uint64_t> abort_hist;   // un-granted cycles before each abort
     uint64_t core_aborts = 0;
     uint64_t dbg_aborts = 0;
@@ -116,6 +117,7 @@ private:
     bool compare_on_ = false;
     bool response_next_ = false;
     bool core_prev_paused_ = false;
+    bool leak_counted_ = false;    // the current core request already counted as leaked
     CoreRequest core_prev_;
     uint64_t ungranted_run_ = 0;
     std::vector<uint64_t> run_history_;

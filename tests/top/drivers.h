@@ -133,6 +133,8 @@ public:
                  bool core_pause);
     void on_reset();
     bool busy() const { return presenting_ || outstanding_ || have_next_ || !queue.empty(); }
+    // The accepted access whose response is still due, if any.
+    const DbgAccess* outstanding() const { return outstanding_ ? &outstanding_->access : nullptr; }
 
 private:
     struct Live {

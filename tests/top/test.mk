@@ -12,24 +12,22 @@ TOP_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+5
 # line in the known-issues list.
 TOP_KNOWN_ISSUES :=
 
-$(BUILD)/top/Vtop: $(TOP_DEPS)
-	@mkdir -p $(BUILD)/top
-	$(VERILATOR) $(VL_SIM_FLAGS) $(BUILD)/top --top-module kite_guard -o Vtop \
-		$(RTL_SRCS) $(SVA_SRCS) $(TOP_CPP) $(TOP_CFLAGS)
+# Top-level builds and their Verilator flags; the build rules and the coverage
+# target both use them.
+TOP_BUILDS := top top_protect top_small
+TOP_VFLAGS_top :=
+TOP_VFLAGS_top_protect := -GPROTECT_TOP=$(TOP_PROTECT_TOP) -CFLAGS -DHARNESS_PROTECT_TOP=$(TOP_PROTECT_TOP)
+TOP_VFLAGS_top_small := $(addprefix -G,$(TOP_SMALL_PARAMS)) $(addprefix -CFLAGS -DHARNESS_,$(TOP_SMALL_PARAMS))
 
-$(BUILD)/top_protect/Vtop: $(TOP_DEPS)
-	@mkdir -p $(BUILD)/top_protect
-	$(VERILATOR) $(VL_SIM_FLAGS) $(BUILD)/top_protect --top-module kite_guard -o Vtop \
-		-GPROTECT_TOP=$(TOP_PROTECT_TOP) $(RTL_SRCS) $(SVA_SRCS) $(TOP_CPP) $(TOP_CFLAGS) \
-		-CFLAGS -DHARNESS_PROTECT_TOP=$(TOP_PROTECT_TOP)
+define TOP_BUILD_RULE
+$(BUILD)/$(1)/Vtop: $(TOP_DEPS)
+	@mkdir -p $(BUILD)/$(1)
+	$(VERILATOR) $(VL_SIM_FLAGS) $(BUILD)/$(1) --top-module kite_guard -o Vtop \
+		$$(TOP_VFLAGS_$(1)) $(RTL_SRCS) $(SVA_SRCS) $(TOP_CPP) $(TOP_CFLAGS)
+endef
+$(foreach build,$(TOP_BUILDS),$(eval $(call TOP_BUILD_RULE,$(build))))
 
-$(BUILD)/top_small/Vtop: $(TOP_DEPS)
-	@mkdir -p $(BUILD)/top_small
-	$(VERILATOR) $(VL_SIM_FLAGS) $(BUILD)/top_small --top-module kite_guard -o Vtop \
-		$(addprefix -G,$(TOP_SMALL_PARAMS)) $(RTL_SRCS) $(SVA_SRCS) $(TOP_CPP) $(TOP_CFLAGS) \
-		$(addprefix -CFLAGS -DHARNESS_,$(TOP_SMALL_PARAMS))
-
-TOP_BINS := $(BUILD)/top/Vtop $(BUILD)/top_protect/Vtop $(BUILD)/top_small/Vtop
+TOP_BINS := $(foreach build,$(TOP_BUILDS),$(BUILD)/$(build)/Vtop)
 
 # Harness and model alone, the model standing in for the design.
 $(BUILD)/top_model/Vtop: $(TOP_CPP) $(wildcard tests/top/*.h) tests/model/kg_model.h

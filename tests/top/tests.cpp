@@ -443,6 +443,7 @@ bool random_core(const char* name, uint64_t total_requests, uint64_t min_cycles 
         sum.illegal_lanes_leaked += bench.figures.illegal_lanes_leaked;
         sum.illegal_mem_cycles += bench.figures.illegal_mem_cycles;
         sum.illegal_leak_cycles += bench.figures.illegal_leak_cycles;
+        sum.illegal_requests_leaked += bench.figures.illegal_requests_leaked;
         for (const auto& bin : bench.figures.abort_hist) sum.abort_hist[bin.first] += bin.second;
         sum.core_aborts += bench.figures.core_aborts;
         sum.dbg_aborts += bench.figures.dbg_aborts;
@@ -463,14 +464,18 @@ bool random_core(const char* name, uint64_t total_requests, uint64_t min_cycles 
            sum.illegal_presented > 0);
     figure("enable patterns presented (of 16)", double(__builtin_popcount(sum.core_we_seen)), "patterns",
            sum.core_we_seen == 0xFFFF);
-    const uint64_t leaked = std::min(sum.illegal_leak_cycles, sum.illegal_presented);
+    // A request leaks when any lane of its illegal pattern reaches m_mem_we with m_mem_req
+    // in any of its cycles.
+    const uint64_t leaked = std::min(sum.illegal_requests_leaked, sum.illegal_presented);
     const double blocked =
         sum.illegal_presented ? 100.0 * double(sum.illegal_presented - leaked) / sum.illegal_presented : 0.0;
-    std::printf("  illegal lanes on m_mem_we with m_mem_req: %llu; illegal m_mem_we cycles: %llu\n",
-                (unsigned long long)sum.illegal_lanes_leaked,
-                (unsigned long long)sum.illegal_mem_cycles);
+    std::printf("  illegal requests with a lane on m_mem_we: %llu (%llu cycles, %llu lanes); illegal m_mem_we "
+                "cycles: %llu\n",
+                (unsigned long long)sum.illegal_requests_leaked, (unsigned long long)sum.illegal_leak_cycles,
+                (unsigned long long)sum.illegal_lanes_leaked, (unsigned long long)sum.illegal_mem_cycles);
     figure("illegal enable patterns blocked", blocked, "%",
-           sum.illegal_lanes_leaked == 0 && sum.illegal_mem_cycles == 0 && sum.illegal_presented > 0);
+           sum.illegal_requests_leaked == 0 && sum.illegal_lanes_leaked == 0 && sum.illegal_mem_cycles == 0 &&
+               sum.illegal_presented > 0);
 
     // Per request: an illegal request is blocked when m_mem_we is zero in the cycle it
     // completes (grant or abort), the only cycle in which memory can take a write.
@@ -1345,6 +1350,7 @@ struct Readout {
     uint32_t status = 0;
     uint32_t count = 0;
     uint32_t ctrl = 0;
+    uint32_t time = 0;
 };
 
 void queue_readout(Bench& bench, Readout& readout) {
@@ -1356,14 +1362,17 @@ void queue_readout(Bench& bench, Readout& readout) {
     read(kRegFaultStatus, &readout.status);
     read(kRegFaultInfo, &readout.info);
     read(kRegFaultAddr, &readout.addr);
-    bench.dbg.queue.push_back(dbg_access(reg_addr(bench.params, kRegFaultTime), 0, 0));
+    read(kRegFaultTime, &readout.time);
     read(kRegFaultCount, &readout.count);
     read(kRegTraceCtrl, &readout.ctrl);
     for (uint32_t i = 0; i < readout.trace.size(); ++i) read(kRegTraceBase + i, &readout.trace[i]);
 }
 
+// memory_fault: the fault is a memory-port transaction (its record is the newest entry);
+// otherwise a refused bring-up request, which freezes the trace too (specification, Trace)
+// after the memory-port records up to and including its cycle.
 bool check_readout(Bench& bench, const Readout& readout, int code, Master master, uint32_t fault_addr,
-                   bool memory_fault) {
+                   bool memory_fault, bool timed_out) {
     char text[160];
     const uint32_t owner = master == Master::kDbg ? 1 : 0;
     if ((readout.info & 7) != uint32_t(code) || ((readout.info >> 3) & 1) != owner) {
@@ -1378,25 +1387,39 @@ bool check_readout(Bench& bench, const Readout& readout, int code, Master master
     if ((readout.count & 0xFFFF) == 0) return bench.fail("FAULT_COUNT is zero after a fault");
     const uint32_t count = (readout.ctrl >> 8) & 0xFF;
     const bool frozen = readout.ctrl & 1;
-    if (frozen != memory_fault) return bench.fail(memory_fault ? "trace not frozen" : "trace frozen by a refused request");
+    if (!frozen) return bench.fail(memory_fault ? "trace not frozen" : "trace not frozen by a refused request");
+    if (count == 0) return bench.fail("frozen trace is empty");
+    const uint32_t* newest = &readout.trace[4 * (count - 1)];
+    if (!memory_fault) {
+        // No entry of the bring-up (no bring-up memory access precedes the fault here).
+        // The core requests every cycle with at most 1 wait state, so a core record
+        // completes in the fault's cycle or the one before, and nothing after it.
+        for (uint32_t i = 0; i < count; ++i) {
+            if ((readout.trace[4 * i] >> 31) & 1) return bench.fail("a refused bring-up request is in the trace");
+        }
+        const uint32_t age = (readout.time - (newest[2] >> 16)) & 0xFFFF;
+        if (age > 1) {
+            std::snprintf(text, sizeof text, "newest entry at timestamp 0x%04x, refused fault at cycle 0x%08x",
+                          newest[2] >> 16, readout.time);
+            return bench.fail(text);
+        }
+    }
     if (memory_fault) {
-        if (count == 0) return bench.fail("frozen trace is empty");
-        const uint32_t* newest = &readout.trace[4 * (count - 1)];
         if (((newest[2] >> 4) & 7) != uint32_t(code) || ((newest[0] >> 31) & 1) != owner ||
             (newest[0] & 0x3FFFFFFF) != (fault_addr & addr_mask(bench.params))) {
             std::snprintf(text, sizeof text, "newest trace entry %08x %08x %08x does not hold the fault",
                           newest[0], newest[1], newest[2]);
             return bench.fail(text);
         }
-        if (((newest[0] >> 30) & 1) != (code == kFaultTimeout ? 1u : 0u)) return bench.fail("timed-out flag of the newest entry");
-        if (code == kFaultTimeout && ((newest[2] >> 7) & 0x1FF) != uint32_t(bench.params.timeout)) {
+        if (((newest[0] >> 30) & 1) != (timed_out ? 1u : 0u)) return bench.fail("timed-out flag of the newest entry");
+        if (timed_out && ((newest[2] >> 7) & 0x1FF) != uint32_t(bench.params.timeout)) {
             return bench.fail("wait field of the aborted entry is not TIMEOUT");
         }
-        for (uint32_t i = 0; i < readout.trace.size() / 4; ++i) {
-            if (readout.trace[4 * i + 3] != 0) return bench.fail("trace word 3 is not zero");
-            if (i >= count && (readout.trace[4 * i] | readout.trace[4 * i + 1] | readout.trace[4 * i + 2])) {
-                return bench.fail("trace entry beyond the count is not zero");
-            }
+    }
+    for (uint32_t i = 0; i < readout.trace.size() / 4; ++i) {
+        if (readout.trace[4 * i + 3] != 0) return bench.fail("trace word 3 is not zero");
+        if (i >= count && (readout.trace[4 * i] | readout.trace[4 * i + 1] | readout.trace[4 * i + 2])) {
+            return bench.fail("trace entry beyond the count is not zero");
         }
     }
     return true;
@@ -1415,11 +1438,16 @@ bool fault_readout(const char* name, int code, Master master, bool second_fault)
     inject_fault(bench, gcd, code, master, fault_addr);
     if (!wait_fault(bench, code)) return false;
     const bool memory_fault = master == Master::kCore || code == kFaultTimeout;
-    if (memory_fault && !bench.out.trace_frozen) return bench.fail("trace_frozen low after a memory-port fault");
+    // Every reported fault freezes the trace, a refused bring-up request's too
+    // (specification, Trace).
+    if (!bench.out.trace_frozen) {
+        return bench.fail(memory_fault ? "trace_frozen low after a memory-port fault"
+                                       : "trace_frozen low after a refused bring-up request");
+    }
     Readout readout;
     queue_readout(bench, readout);
     if (!drain_dbg(bench, 100000)) return false;
-    if (!check_readout(bench, readout, code, master, fault_addr, memory_fault)) return false;
+    if (!check_readout(bench, readout, code, master, fault_addr, memory_fault, code == kFaultTimeout)) return false;
     std::printf("  fault %d read out: FAULT_INFO 0x%08x, %u trace entries\n", code, readout.info,
                 (readout.ctrl >> 8) & 0xFF);
     if (second_fault) {
@@ -1433,12 +1461,80 @@ bool fault_readout(const char* name, int code, Master master, bool second_fault)
         Readout again;
         queue_readout(bench, again);
         if (!drain_dbg(bench, 100000)) return false;
-        if (!check_readout(bench, again, kFaultAlias, Master::kCore, fault_addr, true)) return false;
+        if (!check_readout(bench, again, kFaultAlias, Master::kCore, fault_addr, true, false)) return false;
     }
     bench.mem.stuck_words.clear();
     if (!bench.run_until(2000000, [&] { return gcd_finished(bench); })) return false;
     if (!bench.run(5)) return false;
     return check_gcd(bench, gcd) && bench.check_shadow();
+}
+
+// A core hold break (address change) in the abort cycle, the memory granting in that
+// cycle: the new request is completed by the abort, nothing reaches memory, the data
+// phase returns zero, and its record carries PROTOCOL with the timed-out flag
+// (specification, Watchdog and abort).
+bool hold_break_abort(const char* name, bool write) {
+    Bench bench(name, write ? 13 : 12);
+    auto* core = new DirectedCore();
+    bench.core.reset(core);
+    if (!reset_for(bench, 2) || !bench.run(3)) return false;
+    const uint32_t word = spare_word(bench.params) + 4;
+    const uint32_t other = word + 1;
+    const uint32_t old_word = ram_at(bench, word << 2);
+    const uint32_t old_other = ram_at(bench, other << 2);
+    const uint32_t timeout = bench.params.timeout;
+    auto script = std::make_shared<GrantScript>();
+    script->watch_addr = word;
+    script->grant_at = timeout;
+    script->bench = &bench;
+    bench.grant_hook = [script](const KgOutputs& first) { return (*script)(first); };
+    DirectedAccess held;
+    held.req = {true, word, uint8_t(write ? 0xF : 0x0), 0xDEADBEEFu};
+    held.break_after = int(timeout) - 1;   // changed in the cycle after TIMEOUT paused ones
+    held.how = HoldBreak::kAddress;
+    held.new_addr = other;
+    core->queue.push_back(held);
+    DirectedAccess next;
+    next.req = {true, word + 2, 0, 0};
+    core->queue.push_back(next);
+    uint64_t pause_run = 0;
+    int aborts = 0;
+    bool check_data_phase = false;
+    for (uint64_t i = 0; i < timeout + 20; ++i) {
+        const uint64_t accesses = bench.mem.accesses();
+        if (!bench.step()) return false;
+        if (check_data_phase) {
+            check_data_phase = false;
+            if (bench.out.core_rdata != 0) return bench.fail("s_core_rdata not zero after the abort");
+        }
+        if (bench.out.core_grant && !bench.out.mem_req) {
+            ++aborts;
+            check_data_phase = true;
+            if (bench.in.core_addr != other) return bench.fail("the hold break was not presented in the abort cycle");
+            if (!bench.in.mem_grant) return bench.fail("no grant in the abort cycle");
+            if (pause_run != timeout) return bench.fail("s_core_pause was not high for exactly TIMEOUT cycles");
+            if (bench.out.mem_we != 0) return bench.fail("m_mem_we not zero in the abort cycle");
+            if (bench.mem.accesses() != accesses) return bench.fail("an access reached memory in the abort cycle");
+        }
+        pause_run = bench.out.core_pause ? pause_run + 1 : 0;
+    }
+    if (aborts != 1) return bench.fail("the changed request was not completed by one abort");
+    if (!core->empty()) return bench.fail("core accesses after the abort did not complete");
+    if (ram_at(bench, word << 2) != old_word || ram_at(bench, other << 2) != old_other) {
+        return bench.fail("a write of the aborted or the changed request reached memory");
+    }
+    if (!bench.out.fault || bench.out.fault_code != kFaultProtocol) return bench.fail("fault code is not PROTOCOL");
+    if (!bench.out.trace_frozen) return bench.fail("trace not frozen by the PROTOCOL record");
+    Readout readout;
+    queue_readout(bench, readout);
+    if (!drain_dbg(bench, 100000)) return false;
+    if (!check_readout(bench, readout, kFaultProtocol, Master::kCore, other, true, true)) return false;
+    const uint32_t* newest = &readout.trace[4 * (((readout.ctrl >> 8) & 0xFF) - 1)];
+    if (((readout.info >> 4) & 0xF) != (write ? 0xFu : 0x0u) || (newest[2] & 0xF) != (write ? 0xFu : 0x0u)) {
+        return bench.fail("enables of the changed request not in FAULT_INFO and the record");
+    }
+    if (!bench.check_shadow()) return false;
+    return check_aborts(bench.figures, bench.params.timeout, name, 1);
 }
 
 bool masked_codes() {
@@ -1525,8 +1621,10 @@ bool idle_after_reset() {
                               bench.out.dbg_rdata, bench.out.core_rdata);
                 pre_reset_states.insert(state);
             }
-            // k counts cycles after the first edge at which rst was sampled high.
-            const bool outputs_idle = bench.out.dbg_grant && !bench.out.dbg_rvalid && !bench.out.fault &&
+            // k counts cycles after the first edge at which rst was sampled high. The
+            // bring-up grant shows an empty slot only outside reset: while rst is high it
+            // is low (checked every cycle by the bench).
+            const bool outputs_idle = (bench.out.dbg_grant || bench.in.rst) && !bench.out.dbg_rvalid && !bench.out.fault &&
                                       bench.out.fault_code == 0 && !bench.out.trace_frozen &&
                                       (bench.in.core_req || !bench.out.mem_req);
             if (k >= 1 && first_idle < 0 && model_idle && outputs_idle) first_idle = k;
@@ -1613,6 +1711,8 @@ std::vector<TestCase> all_tests() {
         {"hold_addr_change", [] { return hold_break("hold_addr_change", HoldBreak::kAddress); }, kBuildDefault},
         {"hold_we_change", [] { return hold_break("hold_we_change", HoldBreak::kEnables); }, kBuildDefault},
         {"hold_drop", [] { return hold_break("hold_drop", HoldBreak::kDrop); }, kBuildDefault},
+        {"hold_break_abort_read", [] { return hold_break_abort("hold_break_abort_read", false); }, kBuildDefault | kBuildSmall},
+        {"hold_break_abort_write", [] { return hold_break_abort("hold_break_abort_write", true); }, kBuildDefault | kBuildSmall},
         {"reset_mid_pause", [] { return reset_mid_pause(); }, kBuildDefault},
         {"reset_mid_dbg", [] { return reset_mid_dbg(); }, kBuildDefault},
         {"same_word_write", [] { return same_word_write(); }, kBuildDefault},

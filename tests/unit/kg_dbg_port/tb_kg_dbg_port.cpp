@@ -140,7 +140,8 @@ class PortModel {
  public:
   explicit PortModel(const Params& params) : params_(params) {}
 
-  bool grant() const { return !slot_valid_ && !data_phase_; }
+  // Slot empty and no data phase pending; low while rst is high (no accept at a reset edge).
+  bool grant(bool rst) const { return !rst && !slot_valid_ && !data_phase_; }
   bool rvalid() const { return resp_valid_; }
   uint32_t rdata() const { return resp_valid_ ? resp_rdata_ : 0; }
   uint32_t rresp() const { return resp_valid_ ? resp_code_ : 0; }
@@ -166,7 +167,7 @@ class PortModel {
       resp_valid_ = false;
       return kRowCount;
     }
-    const bool accept = in.req && grant();
+    const bool accept = in.req && grant(in.rst);
     bool resp_next = false;
     uint32_t resp_rdata_next = 0;
     uint32_t resp_code_next = 0;
@@ -362,7 +363,7 @@ class Bench {
     drive(in);
     top_->clk = 0;
     top_->eval();
-    if (checking_) compare();
+    if (checking_) compare(in);
     track_outstanding(in);
     top_->clk = 1;
     top_->eval();
@@ -490,13 +491,20 @@ class Bench {
     cycle(true);
     host_req_ = false;
     cycle(false);
+    // A request held through a three-cycle reset with the slot empty: never granted in
+    // reset, accepted in the first cycle after it.
+    run_until_idle(64);
+    issue(make_request(kReqRamRead));
+    for (int index = 0; index < 3; ++index) cycle(true);
+    run_until_idle(64);
+    cycle(false);
   }
 
   void random_phase(long cycles) {
     for (long index = 0; index < cycles && mismatches_ < kMaxMismatches; ++index) {
       if (!host_req_ && chance(60)) {
         issue(make_request(static_cast<ReqClass>(random() % kReqClassCount)));
-      } else if (host_req_ && !model_.grant()) {
+      } else if (host_req_ && !model_.grant(false)) {
         if (chance(10)) issue(make_request(static_cast<ReqClass>(random() % kReqClassCount)));
         if (chance(3)) host_req_ = false;
       }
@@ -519,8 +527,14 @@ class Bench {
       std::printf("  %-20s %ld\n", kRowNames[row], rows_[row]);
       if (rows_[row] == 0) covered = false;
     }
+    std::printf("  reset cycles with the slot empty: %ld with a request, %ld without\n", reset_with_request_,
+                reset_slot_empty_);
     if (!covered) {
       std::printf("FAIL: a decision-table row was never exercised\n");
+      return 1;
+    }
+    if (reset_with_request_ == 0 || reset_slot_empty_ == 0) {
+      std::printf("FAIL: the grant was never checked in reset with the slot empty\n");
       return 1;
     }
     if (mismatches_ != 0) {
@@ -557,8 +571,10 @@ class Bench {
   }
 
   // Every output, every cycle; fields qualified by a valid are compared while it is high.
-  void compare() {
-    check("s_dbg_grant", model_.grant(), top_->s_dbg_grant);
+  void compare(const PortInputs& in) {
+    check("s_dbg_grant", model_.grant(in.rst), top_->s_dbg_grant);
+    // Reset cycles in which only rst keeps the grant low, with and without a request.
+    if (in.rst && model_.grant(false)) ++(in.req ? reset_with_request_ : reset_slot_empty_);
     check("s_dbg_rvalid", model_.rvalid(), top_->s_dbg_rvalid);
     check("s_dbg_rdata", model_.rdata(), top_->s_dbg_rdata);
     check("s_dbg_rresp", model_.rresp(), top_->s_dbg_rresp);
@@ -608,6 +624,8 @@ class Bench {
   long responses_ = 0;
   long outstanding_ = 0;
   long rows_[kRowCount] = {};
+  long reset_with_request_ = 0;
+  long reset_slot_empty_ = 0;
   // Host state.
   bool host_req_ = false;
   HostRequest host_request_;

@@ -24,6 +24,13 @@ constexpr uint32_t kCodeTimeout = 5;
 constexpr uint32_t kUnmaskedReset = 0x3E;
 constexpr int kMaxMismatches = 10;
 
+// Fault event layout, from the specification's fault event table.
+constexpr int kFevAddrLsb = 4;
+constexpr int kFevOwnerBit = 34;
+constexpr int kFevCodeLsb = 35;
+constexpr int kFevValidBit = 38;
+constexpr uint32_t kFevAddrMask = 0x3FFFFFFF;
+
 struct Record {
   uint32_t word[kRecordWords];
 };
@@ -32,10 +39,25 @@ uint32_t record_code(const Record& record) {
   return (record.word[kCodeWord] >> kCodeShift) & kCodeMask;
 }
 
+// A refused bring-up request's fault event; every field is zero while it is not valid.
+struct FaultEvent {
+  bool valid = false;
+  uint32_t code = 0;
+  uint32_t addr = 0;
+  uint32_t we = 0;
+
+  uint64_t bits() const {
+    if (!valid) return 0;
+    return (1ull << kFevValidBit) | (static_cast<uint64_t>(code & kCodeMask) << kFevCodeLsb) |
+           (1ull << kFevOwnerBit) | (static_cast<uint64_t>(addr & kFevAddrMask) << kFevAddrLsb) | (we & 0xF);
+  }
+};
+
 struct TraceInputs {
   bool rst = false;
   bool rec_valid = false;
   Record rec = {{0, 0, 0}};
+  FaultEvent fev_b;
   uint8_t fault_mask = kUnmaskedReset;
   bool rearm = false;
   bool freeze = false;
@@ -57,7 +79,8 @@ class TraceModel {
     return entries_[index].word[word];
   }
 
-  // The edge ending the cycle: re-arm, else record (and maybe freeze), then freeze-now.
+  // The edge ending the cycle: re-arm; otherwise, if armed, the record (which may freeze)
+  // and then a reported fev_b (which freezes); then freeze-now.
   void step(const TraceInputs& in) {
     if (in.rst) {
       entries_.clear();
@@ -67,11 +90,14 @@ class TraceModel {
     if (in.rearm) {
       entries_.clear();
       frozen_ = false;
-    } else if (!frozen_ && in.rec_valid) {
-      if (full()) entries_.pop_front();
-      entries_.push_back(in.rec);
-      const uint32_t code = record_code(in.rec);
-      if (code != 0 && ((in.fault_mask >> code) & 1)) frozen_ = true;
+    } else if (!frozen_) {
+      if (in.rec_valid) {
+        if (full()) entries_.pop_front();
+        entries_.push_back(in.rec);
+        const uint32_t code = record_code(in.rec);
+        if (code != 0 && ((in.fault_mask >> code) & 1)) frozen_ = true;
+      }
+      if (in.fev_b.valid && ((in.fault_mask >> in.fev_b.code) & 1)) frozen_ = true;
     }
     if (in.freeze) frozen_ = true;
   }
@@ -92,6 +118,11 @@ struct Coverage {
   long freeze_with_record = 0;
   long resets_in_operation = 0;
   long nonzero_reads = 0;
+  long fev_freezes = 0;       // reported fev_b alone freezes an armed trace
+  long fev_with_record = 0;   // reported fev_b and a record in one cycle
+  long fev_masked = 0;        // fev_b whose code is masked, armed trace
+  long fev_with_rearm = 0;    // reported fev_b in a re-arm cycle
+  long fev_while_frozen = 0;  // fev_b on a frozen trace
 };
 
 class Bench {
@@ -103,6 +134,15 @@ class Bench {
 
   uint32_t random() { return static_cast<uint32_t>(rng_()); }
   bool chance(uint32_t percent) { return random() % 100 < percent; }
+
+  FaultEvent make_fev(uint32_t code) {
+    FaultEvent event;
+    event.valid = true;
+    event.code = code;
+    event.addr = random();
+    event.we = random() & 0xF;
+    return event;
+  }
 
   Record make_record(uint32_t code) {
     Record record;
@@ -134,6 +174,7 @@ class Bench {
     in.rst = true;
     in.rec_valid = chance(50);
     in.rec = make_record(random() % 6);
+    if (chance(50)) in.fev_b = make_fev(2 + random() % 3);
     for (int index = 0; index < cycles; ++index) cycle(in, false);
   }
 
@@ -235,12 +276,61 @@ class Bench {
     record(3, true);
     expect_state("fault when full", true, depth);
     cycle(rearm, true);
+    // A reported refused bring-up request (fev_b) freezes an armed trace without an entry.
+    for (int index = 0; index < 3; ++index) record(0, false);
+    TraceInputs refused = idle();
+    refused.fev_b = make_fev(3);
+    cycle(refused, true);
+    expect_state("fev_b alone", true, depth < 3 ? depth : 3);
+    // While frozen, neither fev_b nor records change anything.
+    refused.fev_b = make_fev(2);
+    refused.rec_valid = true;
+    refused.rec = make_record(0);
+    cycle(refused, true);
+    expect_state("fev_b while frozen", true, depth < 3 ? depth : 3);
+    // A re-arm in the cycle of fev_b: emptied and armed.
+    refused.rearm = true;
+    refused.fev_b = make_fev(4);
+    cycle(refused, true);
+    expect_state("fev_b with re-arm", false, 0);
+    refused.rearm = false;
+    // Masked code: no freeze, the record of that cycle is written.
+    mask_ = static_cast<uint8_t>(kUnmaskedReset & ~(1u << 2));
+    refused = idle();
+    refused.fev_b = make_fev(2);
+    refused.rec_valid = true;
+    refused.rec = make_record(0);
+    cycle(refused, true);
+    refused.rec_valid = false;
+    cycle(refused, true);
+    expect_state("fev_b masked", false, 1);
+    // Reported with a record in the same cycle: the record is written, then the freeze; a
+    // record whose own code is masked is still written as the newest entry.
+    mask_ = static_cast<uint8_t>(kUnmaskedReset & ~(1u << 2));
+    refused = idle();
+    refused.fev_b = make_fev(4);
+    refused.rec_valid = true;
+    refused.rec = make_record(2);
+    cycle(refused, true);
+    expect_state("fev_b with a record", true, depth < 2 ? depth : 2);
+    mask_ = kUnmaskedReset;
+    cycle(rearm, true);
+    // On a full trace with a record: the oldest entry goes, the record is newest, frozen.
+    for (uint32_t index = 0; index < depth; ++index) record(0, false);
+    refused = idle();
+    refused.fev_b = make_fev(2);
+    refused.rec_valid = true;
+    refused.rec = make_record(0);
+    cycle(refused, true);
+    expect_state("fev_b with a record when full", true, depth);
+    cycle(rearm, true);
     // Reset in the middle of operation, with traffic, freeze and re-arm in the reset cycle.
     for (int index = 0; index < 3; ++index) record(0, false);
     TraceInputs reset_in = idle();
     reset_in.rst = true;
     reset_in.rec_valid = true;
     reset_in.rec = make_record(2);
+    reset_in.fev_b = make_fev(3);
     reset_in.freeze = true;
     cycle(reset_in, true);
     expect_state("reset in operation", false, 0);
@@ -253,6 +343,7 @@ class Bench {
       TraceInputs in = idle();
       in.rec_valid = chance(60);
       in.rec = make_record(chance(85) ? 0 : 1 + random() % kCodeTimeout);
+      if (chance(4)) in.fev_b = make_fev(1 + random() % kCodeTimeout);
       in.rearm = chance(model_.frozen() ? 8 : 2);
       in.freeze = chance(1);
       in.rst = chance(1) && chance(40);
@@ -263,10 +354,12 @@ class Bench {
   int finish() {
     std::printf("kg_trace depth %d: %ld cycles, %ld records, %ld wraps, %ld fault freezes, %ld masked faults, "
                 "%ld records ignored while frozen, %ld re-arm with record, %ld freeze with record, "
-                "%ld resets in operation, %ld non-zero reads checked\n",
+                "%ld resets in operation, %ld non-zero reads checked; fev_b: %ld freezes alone, %ld with a record, "
+                "%ld masked, %ld with re-arm, %ld while frozen\n",
                 depth_, cycle_, coverage_.records, coverage_.wraps, coverage_.fault_freezes, coverage_.masked_faults,
                 coverage_.ignored_while_frozen, coverage_.rearm_with_record, coverage_.freeze_with_record,
-                coverage_.resets_in_operation, coverage_.nonzero_reads);
+                coverage_.resets_in_operation, coverage_.nonzero_reads, coverage_.fev_freezes,
+                coverage_.fev_with_record, coverage_.fev_masked, coverage_.fev_with_rearm, coverage_.fev_while_frozen);
     const long required[] = {coverage_.wraps,
                              coverage_.fault_freezes,
                              coverage_.masked_faults,
@@ -274,7 +367,12 @@ class Bench {
                              coverage_.rearm_with_record,
                              coverage_.freeze_with_record,
                              coverage_.resets_in_operation,
-                             coverage_.nonzero_reads};
+                             coverage_.nonzero_reads,
+                             coverage_.fev_freezes,
+                             coverage_.fev_with_record,
+                             coverage_.fev_masked,
+                             coverage_.fev_with_rearm,
+                             coverage_.fev_while_frozen};
     for (long hits : required) {
       if (hits == 0) {
         std::printf("FAIL: a required case was never exercised\n");
@@ -293,6 +391,7 @@ class Bench {
   void drive(const TraceInputs& in) {
     top_->rst = in.rst;
     top_->rec_valid = in.rec_valid;
+    top_->fev_b = in.fev_b.bits();
     for (int word = 0; word < kRecordWords; ++word) top_->rec_data[word] = in.rec.word[word];
     top_->fault_mask = in.fault_mask;
     top_->rearm = in.rearm;
@@ -348,6 +447,21 @@ class Bench {
       if (in.freeze) ++coverage_.freeze_with_record;
     }
     if (in.rec_valid && !in.rearm && model_.frozen()) ++coverage_.ignored_while_frozen;
+    if (in.fev_b.valid) {
+      const bool fev_enabled = (in.fault_mask >> in.fev_b.code) & 1;
+      const bool record_freezes = in.rec_valid && enabled;
+      if (in.rearm) {
+        if (fev_enabled) ++coverage_.fev_with_rearm;
+      } else if (model_.frozen()) {
+        ++coverage_.fev_while_frozen;
+      } else if (!fev_enabled) {
+        ++coverage_.fev_masked;
+      } else if (in.rec_valid && !record_freezes) {
+        ++coverage_.fev_with_record;
+      } else if (!in.rec_valid && !in.freeze) {
+        ++coverage_.fev_freezes;
+      }
+    }
   }
 
   std::unique_ptr<Vkg_trace> top_;
