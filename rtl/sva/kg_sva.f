@@ -6,3 +6,5 @@ rtl/sva/kg_dbg_port_sva.sv
 rtl/sva/kg_trace_sva.sv
 rtl/sva/kg_regs_sva.sv
 rtl/sva/kite_guard_sva.sv
+rtl/sva/kg_cover.sv
+rtl/sva/kg_formal_twins_sva.sv

@@ -1,0 +1,208 @@
+=====================
+kite-guard: test plan
+=====================
+
+.. contents::
+   :local:
+   :depth: 1
+
+What is tested where
+====================
+
+.. list-table::
+   :header-rows: 1
+
+   * - level
+     - what it shows
+     - make target
+   * - unit tests (``tests/unit/``)
+     - each unit against its own model from the specification, directed and random on fixed
+       seeds, reset in operation, random initial state, parameter variants
+     - ``make test``
+   * - top-level harness (``tests/top/``)
+     - every output compared with the reference model in every cycle; GCD routine, random
+       traffic, the named corner cases and the measured targets of the specification's
+       *Targets* section
+     - ``make test``
+   * - bound checkers (``rtl/sva/``)
+     - handshakes and invariants of every unit and the top, in every simulation
+     - ``make test``
+   * - coverage
+     - the tests above reach the RTL and the cover points below
+     - ``make coverage``
+
+Coverage goals
+==============
+
+``make coverage`` rebuilds every unit test and both top-level builds (default parameters and
+``PROTECT_TOP`` = 64) with Verilator's line and cover-property coverage, runs them with the
+same arguments as ``make test``, merges the counts with ``verilator_coverage`` and counts the
+RTL (``rtl/*.v``) only; checkers and testbenches are not counted. It fails when:
+
+* fewer than 90% of the RTL's lines are hit;
+* fewer than 90% of the RTL's branches are hit;
+* a cover point of the table below is never hit, or is not hit by the test named beside it;
+* an exclusion is stale (its line moved, it matches no point, or its point is hit);
+* a test fails, or a run writes no coverage data.
+
+How the figures are counted:
+
+* **Line**: a source line of ``rtl/*.v`` that carries a Verilator line-coverage point, as
+  listed in the ``DA`` records of ``verilator_coverage --write-info``; hit when counted in any
+  instance, build or test. Verilator places these points on procedural statements and on
+  lines with a ``?:``; a continuous assignment without ``?:`` has no point and is not counted.
+* **Branch**: every arm point Verilator places in ``rtl/*.v``: each ``if`` arm and its
+  ``else`` (also where the source has no ``else``), each ``else if``, each ``case`` item
+  including ``default``, and both arms of every ``?:``. Points are keyed by file, line,
+  column and arm, so the two classifier instances and all parameter builds count as one.
+
+Exclusions live in ``tests/coverage/exclusions.txt``, one line each with the quoted source and
+the reason. The elaboration-time parameter checks in ``kite_guard`` are generate blocks that a
+legal build never instantiates; Verilator gives them no coverage point, so they need no
+exclusion.
+
+Cover points
+============
+
+Each cover point is a ``cover property`` in ``rtl/sva/kg_cover.sv``, bound to ``kite_guard``.
+The test named is a top-level test (``tests/top/tests.cpp``) that hits the point on its own;
+other tests, the random ones above all, usually hit it too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - cover property
+     - what it shows
+     - hit by
+   * - ``cp_core_illegal_be_blocked``
+     - a granted core write with illegal enables went to memory as a read, recorded ILLEGAL_BE
+     - ``random_core``
+   * - ``cp_core_be0110_blocked``
+     - the same for enables ``0110`` on a halfword store
+     - ``be0110_halfword``
+   * - ``cp_core_alias_read_flagged``
+     - a core read of an aliased RAM address completed, recorded ALIAS (flagged, not blocked)
+     - ``fault_alias_core``
+   * - ``cp_core_alias_write_blocked``
+     - a legal core write to an aliased RAM address went out as a read, recorded ALIAS
+     - ``random_core``
+   * - ``cp_core_protected_write_blocked``
+     - a legal core write below ``PROTECT_TOP`` after arming went out as a read, recorded
+       PROTECTED
+     - ``fault_protected_core``
+   * - ``cp_protect_arms``
+     - protection armed from the synchronized ``boot_done``
+     - ``fault_protected_core``
+   * - ``cp_core_hold_addr_change``
+     - the paused core changed its address
+     - ``hold_addr_change``
+   * - ``cp_core_hold_we_change``
+     - the paused core kept its address and changed its enables
+     - ``hold_we_change``
+   * - ``cp_core_hold_drop``
+     - the paused core dropped its request
+     - ``hold_drop``
+   * - ``cp_dbg_steals_core_cycle``
+     - a bring-up access took the memory cycle while the core was paused for it
+     - ``gcd_dbg_lat0``
+   * - ``cp_same_word_write``
+     - core and bring-up writes to the same word in one cycle
+     - ``same_word_write``
+   * - ``cp_dbg_behind_core_wait``
+     - a bring-up request waited while the core's access sat in memory wait states
+     - ``gcd_dbg_lat1``
+   * - ``cp_dbg_latency_3``
+     - a bring-up RAM read or write answered OKAY 3 cycles after its accept, core requesting
+     - ``dbg_latency_random``
+   * - ``cp_dbg_back_to_back``
+     - a new bring-up request accepted in the cycle of the previous response
+     - ``dbg_back_to_back``
+   * - ``cp_core_grant_before_timeout``
+     - memory grant to the core in cycle TIMEOUT-1
+     - ``timeout_core_m1``
+   * - ``cp_core_abort_with_grant``
+     - core abort with the grant arriving in the abort cycle
+     - ``timeout_core_eq``
+   * - ``cp_core_grant_after_abort``
+     - core abort followed by a grant in cycle TIMEOUT+1
+     - ``timeout_core_p1``
+   * - ``cp_dbg_grant_before_timeout``
+     - memory grant to the bring-up access in cycle TIMEOUT-1
+     - ``timeout_dbg_m1``
+   * - ``cp_dbg_abort_with_grant``
+     - bring-up abort with the grant arriving in the abort cycle
+     - ``timeout_dbg_eq``
+   * - ``cp_dbg_grant_after_abort``
+     - bring-up abort followed by a grant in cycle TIMEOUT+1
+     - ``timeout_dbg_p1``
+   * - ``cp_core_abort_dbg_pending``
+     - core abort while a bring-up request waited
+     - ``timeout_core_dbg_pending_eq``
+   * - ``cp_dbg_resp_okay``
+     - bring-up response OKAY
+     - ``gcd_dbg_lat0``
+   * - ``cp_dbg_resp_decode``
+     - bring-up response DECODE
+     - ``fault_alias_dbg``
+   * - ``cp_dbg_resp_blocked``
+     - bring-up response BLOCKED
+     - ``fault_illegal_be_dbg``
+   * - ``cp_dbg_resp_timeout``
+     - bring-up response TIMEOUT
+     - ``timeout_dbg_eq``
+   * - ``cp_dbg_register_write``
+     - a register-window write
+     - ``masked_codes``
+   * - ``cp_fault_protocol``
+     - first fault PROTOCOL
+     - ``fault_protocol_core``
+   * - ``cp_fault_illegal_be``
+     - first fault ILLEGAL_BE
+     - ``fault_illegal_be_core``
+   * - ``cp_fault_alias``
+     - first fault ALIAS
+     - ``fault_alias_core``
+   * - ``cp_fault_protected``
+     - first fault PROTECTED
+     - ``fault_protected_core``
+   * - ``cp_fault_timeout``
+     - first fault TIMEOUT
+     - ``fault_timeout_core``
+   * - ``cp_fault_masked``
+     - a record with a fault code masked in ``FAULT_MASK``
+     - ``masked_codes``
+   * - ``cp_trace_freeze``
+     - the trace froze
+     - ``fault_illegal_be_core``
+   * - ``cp_trace_rearm``
+     - the trace was re-armed
+     - ``rearm_second_fault``
+   * - ``cp_trace_wrap``
+     - a record written into a full trace (oldest entry overwritten)
+     - ``gcd_lat0``
+   * - ``cp_reset_mid_pause``
+     - reset while the core was paused
+     - ``reset_mid_pause``
+   * - ``cp_reset_mid_dbg``
+     - reset while a bring-up access was in the arbiter
+     - ``reset_mid_dbg``
+   * - ``cp_idle_after_reset``
+     - idle in the first cycle after reset
+     - ``idle_after_reset``
+
+Not covered at the top level
+============================
+
+These behaviours cannot be reached or observed through the top-level ports, so no cover point
+above names them (see the known-issues list):
+
+* the arbiter's rule that lets the core go first after a bring-up cycle (one bring-up access
+  outstanding never presents two cycles in a row); the arbiter unit test exercises it;
+* the trace's block of its array write in a re-arm cycle (the re-arm empties the trace, so no
+  test can observe it);
+* the watchdog's hold at TIMEOUT (the abort drops the request first); the watchdog unit test
+  reaches it, the top-level tests do not.
+
+The first two are terms inside continuous-assignment expressions, finer than any Verilator line
+or branch point: the line and branch figures say nothing about them.

@@ -1,0 +1,259 @@
+// Cover points of the test plan, bound to kite_guard: each counts one named corner case or
+// feature of the specification in the top-level tests. Nothing here asserts; the coverage
+// target fails when one of them is never hit.
+module kg_cover #(
+    parameter integer ADDR_W = 30,
+    parameter integer RAM_BYTES_LOG2 = 13,
+    parameter integer TIMEOUT = 256,
+    parameter integer TRACE_DEPTH = 32,
+    parameter integer PROTECT_TOP = 0
+) (
+    input wire clk,
+    input wire rst,
+    input wire s_core_req,
+    input wire [ADDR_W-1:0] s_core_addr_next,
+    input wire [3:0] s_core_we_next,
+    input wire s_core_grant,
+    input wire s_core_pause,
+    input wire s_dbg_req,
+    input wire [ADDR_W-1:0] s_dbg_addr,
+    input wire [3:0] s_dbg_we,
+    input wire s_dbg_grant,
+    input wire s_dbg_rvalid,
+    input wire [1:0] s_dbg_rresp,
+    input wire m_mem_req,
+    input wire [3:0] m_mem_we,
+    input wire m_mem_grant,
+    input wire fault,
+    input wire [2:0] fault_code,
+    input wire trace_frozen,
+    input wire protect_armed_reg,
+    input wire rec_valid,
+    input wire [2:0] rec_code,
+    input wire abort_now,
+    input wire [8:0] wait_count,
+    input wire dreq_valid,
+    input wire dbg_done,
+    input wire reg_write,
+    input wire [7:0] fault_mask,
+    input wire [$clog2(TRACE_DEPTH+1)-1:0] trace_count
+);
+  `include "kg_defs.vh"
+
+  localparam integer RamWordsW = RAM_BYTES_LOG2 - 2;
+
+  function automatic logic legal_we(input logic [3:0] enables);
+    case (enables)
+      4'b0000, 4'b0001, 4'b0010, 4'b0100, 4'b1000, 4'b0011, 4'b1100, 4'b1111: legal_we = 1'b1;
+      default: legal_we = 1'b0;
+    endcase
+  endfunction
+
+  logic core_in_ram;
+  logic core_alias;
+  logic core_protected_word;
+  logic core_write_out_as_read;
+  logic core_we_legal;
+  logic core_recorded;
+  logic dbg_in_ram;
+  logic idle_now;
+  // Previous-cycle values, for the edges and the hold-rule changes below.
+  logic [ADDR_W-1:0] core_addr_prev_reg;
+  logic [3:0] core_we_prev_reg;
+  logic fault_prev_reg;
+  logic frozen_prev_reg;
+  logic armed_prev_reg;
+  logic core_addr_changed;
+  logic core_we_changed;
+  logic fault_rose;
+  logic frozen_rose;
+  logic frozen_fell;
+  logic armed_rose;
+
+  always_ff @(posedge clk) begin
+    core_addr_prev_reg <= s_core_addr_next;
+    core_we_prev_reg <= s_core_we_next;
+    fault_prev_reg <= fault;
+    frozen_prev_reg <= trace_frozen;
+    armed_prev_reg <= protect_armed_reg;
+  end
+
+  always_comb begin
+    core_in_ram = s_core_addr_next[ADDR_W-1-:3] == KG_WINDOW_RAM;
+    core_alias = core_in_ram && (s_core_addr_next[ADDR_W-4:RamWordsW] != '0);
+    // With the default PROTECT_TOP of 0 the bound compare is constant false by design.
+    /* verilator lint_off UNSIGNED */
+    core_protected_word = core_in_ram && (32'(s_core_addr_next[RamWordsW-1:0]) < PROTECT_TOP);
+    /* verilator lint_on UNSIGNED */
+    // A granted core write that went to memory with its enables forced to zero.
+    core_write_out_as_read = s_core_grant && m_mem_req && (s_core_we_next != 4'b0000)
+        && (m_mem_we == 4'b0000);
+    core_recorded = s_core_grant && rec_valid;
+    core_we_legal = legal_we(s_core_we_next);
+    core_addr_changed = s_core_addr_next != core_addr_prev_reg;
+    core_we_changed = s_core_we_next != core_we_prev_reg;
+    fault_rose = fault && !fault_prev_reg;
+    frozen_rose = trace_frozen && !frozen_prev_reg;
+    frozen_fell = !trace_frozen && frozen_prev_reg;
+    armed_rose = protect_armed_reg && !armed_prev_reg;
+    dbg_in_ram = s_dbg_addr[ADDR_W-1-:3] == KG_WINDOW_RAM;
+    idle_now = s_dbg_grant && !s_dbg_rvalid && !dreq_valid && (wait_count == 9'd0) && !fault
+        && !trace_frozen && (trace_count == '0);
+  end
+
+  // Request checks on the core port: each blocked or flagged access is recorded with its code.
+  cp_core_illegal_be_blocked :
+  cover property (@(posedge clk) disable iff (rst)
+      core_write_out_as_read && !core_we_legal && core_recorded
+      && (rec_code == KG_FAULT_ILLEGAL_BE));
+  cp_core_be0110_blocked :
+  cover property (@(posedge clk) disable iff (rst)
+      core_write_out_as_read && (s_core_we_next == 4'b0110) && core_recorded
+      && (rec_code == KG_FAULT_ILLEGAL_BE));
+  cp_core_alias_read_flagged :
+  cover property (@(posedge clk) disable iff (rst)
+      (s_core_we_next == 4'b0000) && core_alias && core_recorded && (rec_code == KG_FAULT_ALIAS));
+  cp_core_alias_write_blocked :
+  cover property (@(posedge clk) disable iff (rst)
+      core_write_out_as_read && core_we_legal && core_alias && core_recorded
+      && (rec_code == KG_FAULT_ALIAS));
+  cp_core_protected_write_blocked :
+  cover property (@(posedge clk) disable iff (rst)
+      core_write_out_as_read && core_we_legal && !core_alias && core_protected_word
+      && protect_armed_reg && core_recorded && (rec_code == KG_FAULT_PROTECTED));
+  cp_protect_arms :
+  cover property (@(posedge clk) disable iff (rst) armed_rose);
+
+  // Hold rule: the paused core changes its address or enables, or drops its request.
+  cp_core_hold_addr_change :
+  cover property (@(posedge clk) disable iff (rst)
+      s_core_pause ##1 (s_core_req && core_addr_changed));
+  cp_core_hold_we_change :
+  cover property (@(posedge clk) disable iff (rst)
+      s_core_pause ##1 (s_core_req && !core_addr_changed
+      && core_we_changed));
+  cp_core_hold_drop :
+  cover property (@(posedge clk) disable iff (rst) s_core_pause ##1 !s_core_req);
+
+  // Arbiter: cycle steal, same-word writes, a bring-up request behind a core in wait states.
+  cp_dbg_steals_core_cycle :
+  cover property (@(posedge clk) disable iff (rst) dbg_done && m_mem_grant && s_core_pause);
+  cp_same_word_write :
+  cover property (@(posedge clk) disable iff (rst)
+      s_core_grant && m_mem_grant && (s_core_we_next != 4'b0000) && s_dbg_req && s_dbg_grant
+      && (s_dbg_we != 4'b0000) && (s_dbg_addr == s_core_addr_next));
+  cp_dbg_behind_core_wait :
+  cover property (@(posedge clk) disable iff (rst)
+      dreq_valid && s_core_grant && m_mem_grant && (wait_count != 9'd0));
+  cp_dbg_latency_3 :
+  cover property (@(posedge clk) disable iff (rst)
+      (s_dbg_req && s_dbg_grant && dbg_in_ram && s_core_req) ##3
+      (s_dbg_rvalid && (s_dbg_rresp == KG_RESP_OKAY)));
+  cp_dbg_back_to_back :
+  cover property (@(posedge clk) disable iff (rst) s_dbg_rvalid && s_dbg_req && s_dbg_grant);
+
+  // Watchdog and abort: the grant one cycle early, in the abort cycle and one cycle late, for
+  // each master (a late grant belongs to whatever is then on the port, or to nothing), and an
+  // abort with a bring-up request waiting.
+  cp_core_grant_before_timeout :
+  cover property (@(posedge clk) disable iff (rst)
+      s_core_grant && m_mem_req && m_mem_grant && (32'(wait_count) == TIMEOUT - 1));
+  cp_core_abort_with_grant :
+  cover property (@(posedge clk) disable iff (rst) abort_now && m_mem_grant && s_core_grant);
+  cp_core_grant_after_abort :
+  cover property (@(posedge clk) disable iff (rst) (abort_now && s_core_grant) ##1 m_mem_grant);
+  cp_dbg_grant_before_timeout :
+  cover property (@(posedge clk) disable iff (rst)
+      dbg_done && m_mem_req && m_mem_grant && (32'(wait_count) == TIMEOUT - 1));
+  cp_dbg_abort_with_grant :
+  cover property (@(posedge clk) disable iff (rst) abort_now && m_mem_grant && dbg_done);
+  cp_dbg_grant_after_abort :
+  cover property (@(posedge clk) disable iff (rst) (abort_now && dbg_done) ##1 m_mem_grant);
+  cp_core_abort_dbg_pending :
+  cover property (@(posedge clk) disable iff (rst) abort_now && s_core_grant && dreq_valid);
+
+  // Bring-up responses and register writes.
+  cp_dbg_resp_okay :
+  cover property (@(posedge clk) disable iff (rst) s_dbg_rvalid && (s_dbg_rresp == KG_RESP_OKAY));
+  cp_dbg_resp_decode :
+  cover property (@(posedge clk) disable iff (rst) s_dbg_rvalid && (s_dbg_rresp == KG_RESP_DECODE));
+  cp_dbg_resp_blocked :
+  cover property (@(posedge clk) disable iff (rst)
+      s_dbg_rvalid && (s_dbg_rresp == KG_RESP_BLOCKED));
+  cp_dbg_resp_timeout :
+  cover property (@(posedge clk) disable iff (rst)
+      s_dbg_rvalid && (s_dbg_rresp == KG_RESP_TIMEOUT));
+  cp_dbg_register_write :
+  cover property (@(posedge clk) disable iff (rst) reg_write);
+
+  // Fault logger and trace: every first-fault code, a masked fault, freeze, re-arm, wrap.
+  cp_fault_protocol :
+  cover property (@(posedge clk) disable iff (rst) fault_rose && (fault_code == KG_FAULT_PROTOCOL));
+  cp_fault_illegal_be :
+  cover property (@(posedge clk) disable iff (rst)
+      fault_rose && (fault_code == KG_FAULT_ILLEGAL_BE));
+  cp_fault_alias :
+  cover property (@(posedge clk) disable iff (rst) fault_rose && (fault_code == KG_FAULT_ALIAS));
+  cp_fault_protected :
+  cover property (@(posedge clk) disable iff (rst)
+      fault_rose && (fault_code == KG_FAULT_PROTECTED));
+  cp_fault_timeout :
+  cover property (@(posedge clk) disable iff (rst) fault_rose && (fault_code == KG_FAULT_TIMEOUT));
+  cp_fault_masked :
+  cover property (@(posedge clk) disable iff (rst)
+      rec_valid && (rec_code != KG_FAULT_NONE) && !fault_mask[rec_code]);
+  cp_trace_freeze :
+  cover property (@(posedge clk) disable iff (rst) frozen_rose);
+  cp_trace_rearm :
+  cover property (@(posedge clk) disable iff (rst) frozen_fell);
+  cp_trace_wrap :
+  cover property (@(posedge clk) disable iff (rst)
+      rec_valid && !trace_frozen && (32'(trace_count) == TRACE_DEPTH));
+
+  // Reset in operation and idle after reset.
+  cp_reset_mid_pause :
+  cover property (@(posedge clk) (!rst && s_core_pause) ##1 rst);
+  cp_reset_mid_dbg :
+  cover property (@(posedge clk) (!rst && dreq_valid) ##1 rst);
+  cp_idle_after_reset :
+  cover property (@(posedge clk) rst ##1 (!rst && idle_now));
+
+endmodule
+
+bind kite_guard kg_cover #(
+    .ADDR_W(ADDR_W),
+    .RAM_BYTES_LOG2(RAM_BYTES_LOG2),
+    .TIMEOUT(TIMEOUT),
+    .TRACE_DEPTH(TRACE_DEPTH),
+    .PROTECT_TOP(PROTECT_TOP)
+) u_kg_cover (
+    .clk(clk),
+    .rst(rst),
+    .s_core_req(s_core_req),
+    .s_core_addr_next(s_core_addr_next),
+    .s_core_we_next(s_core_we_next),
+    .s_core_grant(s_core_grant),
+    .s_core_pause(s_core_pause),
+    .s_dbg_req(s_dbg_req),
+    .s_dbg_addr(s_dbg_addr),
+    .s_dbg_we(s_dbg_we),
+    .s_dbg_grant(s_dbg_grant),
+    .s_dbg_rvalid(s_dbg_rvalid),
+    .s_dbg_rresp(s_dbg_rresp),
+    .m_mem_req(m_mem_req),
+    .m_mem_we(m_mem_we),
+    .m_mem_grant(m_mem_grant),
+    .fault(fault),
+    .fault_code(fault_code),
+    .trace_frozen(trace_frozen),
+    .protect_armed_reg(protect_armed_reg),
+    .rec_valid(rec_valid),
+    .rec_code(rec_data[KG_REC_CODE_LSB+:3]),
+    .abort_now(u_watchdog.abort_now),
+    .wait_count(u_watchdog.wait_count),
+    .dreq_valid(u_dbg_port.dreq_valid),
+    .dbg_done(u_arbiter.dbg_done),
+    .reg_write(u_dbg_port.reg_write),
+    .fault_mask(u_regs.fault_mask),
+    .trace_count(u_trace.count)
+);
