@@ -1,0 +1,87 @@
+# Formal proofs: SymbiYosys proves the key control properties unbounded (abc pdr);
+# one PASS/FAIL line per proof, and any result other than PASS fails the target.
+#
+# Each property, its proof (sby file, task: assertion labels) and its concurrent twin in
+# the bound checkers, which run in every Verilator simulation under --assert:
+#
+#   no illegal enable pattern on m_mem_we
+#       kite_guard safe, safe_small: safe_we_legal          kite_guard_sva a_top_mem_we_legal
+#   no write on an aliased RAM address
+#       kite_guard safe, safe_small: safe_no_alias_write    kite_guard_sva a_top_no_alias_write
+#   no write into the protected region unless checked before protection armed
+#       kite_guard safe, safe_small: safe_no_protected_write
+#                                                           kite_guard_sva a_top_no_protected_write
+#   m_mem_we zero whenever m_mem_req is low
+#       kite_guard safe, safe_small: safe_we_zero_without_req
+#                                                           kite_guard_sva a_top_mem_we_zero_without_req
+#       kg_units arbiter: arbiter_we_zero_without_req       kg_arbiter_sva a_arbiter_we_zero_without_req
+#   m_mem_req low in the abort cycle
+#       kite_guard abort, abort_small: abort_no_req         kite_guard_sva a_top_abort_at_timeout
+#       kg_units arbiter: arbiter_no_req_in_abort           kg_arbiter_sva a_arbiter_no_req_in_abort
+#   s_core_pause == s_core_req & ~s_core_grant
+#       kite_guard pause: pause_rule                        kite_guard_sva a_top_pause
+#   abort exactly after TIMEOUT consecutive un-granted cycles (TIMEOUT 256; 2 in *_min, *_small)
+#       kite_guard abort, abort_small: abort_exact, abort_wait_bound
+#                                                           kite_guard_sva a_top_abort_at_timeout
+#       kg_units watchdog, watchdog_min: watchdog_abort_exact, watchdog_count
+#                                                           kg_watchdog_sva a_watchdog_abort_after_timeout,
+#                                                           a_watchdog_no_early_abort,
+#                                                           a_watchdog_abort_at_timeout, a_watchdog_count
+#   memory-port request stable while un-granted, except abort and hold-break cycles
+#       kite_guard stable, stable_small: stable_port        kite_guard_sva a_top_port_stable,
+#                                                           kg_arbiter_sva a_arbiter_port_stable
+#   ownership never changes while un-granted
+#       kg_units arbiter: arbiter_owner_locked, arbiter_locked_port
+#                                                           kg_arbiter_sva a_arbiter_owner_locked
+#   one bring-up response per accepted request; s_dbg_grant only with nothing outstanding
+#       kg_units dbg_port: dbg_response_per_request, dbg_one_outstanding
+#                                                           kg_dbg_port_sva a_dbg_port_response_per_request
+#       kg_units dbg_port: dbg_grant_when_idle              kg_dbg_port_sva a_dbg_port_grant_when_idle
+#   trace count never above TRACE_DEPTH; no trace write while frozen (TRACE_DEPTH 32 and 2)
+#       kg_units trace, trace_min: trace_count_bound        kg_trace_sva a_trace_count_bound
+#       kg_units trace, trace_min: trace_no_write_frozen, trace_frozen_held
+#                                                           kg_trace_sva a_trace_no_write_frozen
+#   fault (and fault_code) sticky until write-one-to-clear or reset
+#       kg_units regs: regs_fault_sticky                    kg_regs_sva a_regs_fault_sticky,
+#                                                           a_regs_fault_model
+#
+# kite_guard cover_small (bounded cover, smtbmc) reaches the abort with a grant in the same
+# cycle, a bring-up TIMEOUT response, a blocked protected write, a protected write by a
+# request checked before arming, and a forwarded hold break.
+
+SBY ?= sby
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_TOP_TASKS := safe pause abort stable safe_small abort_small stable_small cover_small
+FORMAL_UNIT_TASKS := watchdog watchdog_min arbiter dbg_port trace trace_min regs
+FORMAL_PROOFS := $(addprefix kite_guard_,$(FORMAL_TOP_TASKS)) $(addprefix kg_units_,$(FORMAL_UNIT_TASKS))
+FORMAL_SRCS := $(RTL_SRCS) rtl/kg_defs.vh $(wildcard formal/*.sv formal/*.sby)
+
+.PHONY: formal formal-proofs
+formal:
+	@for tool in $(SBY) $(YOSYS) yosys-abc yices-smt2; do \
+		command -v $$tool >/dev/null || { echo "formal: FAIL: $$tool not found"; exit 1; }; \
+	done
+	@rm -rf $(FORMAL_DIR) && mkdir -p $(FORMAL_DIR)
+	@$(MAKE) --no-print-directory -j $(JOBS) formal-proofs
+	@status=0; for proof in $(FORMAL_PROOFS); do \
+		result=$$(cut -d' ' -f1 $(FORMAL_DIR)/$$proof/status 2>/dev/null); \
+		seconds=$$(cut -d' ' -f3 $(FORMAL_DIR)/$$proof/status 2>/dev/null); \
+		if [ "$$result" = PASS ]; then \
+			echo "formal: PASS $$proof ($${seconds}s)"; \
+		else \
+			echo "formal: FAIL $$proof ($${result:-no result}, log $(FORMAL_DIR)/$$proof.log)"; \
+			status=1; \
+		fi; \
+	done; exit $$status
+
+formal-proofs: $(addprefix $(FORMAL_DIR)/,$(addsuffix /status,$(FORMAL_PROOFS)))
+
+# A proof that fails or cannot run leaves a status other than PASS (or none), which the
+# summary above reports as FAIL; the recipe itself goes on so every proof gets its line.
+$(FORMAL_DIR)/kite_guard_%/status: $(FORMAL_SRCS)
+	@echo "formal: proving kite_guard $*"
+	@$(SBY) -f -d $(FORMAL_DIR)/kite_guard_$* formal/kite_guard.sby $* > $(FORMAL_DIR)/kite_guard_$*.log 2>&1 || true
+
+$(FORMAL_DIR)/kg_units_%/status: $(FORMAL_SRCS)
+	@echo "formal: proving kg_units $*"
+	@$(SBY) -f -d $(FORMAL_DIR)/kg_units_$* formal/kg_units.sby $* > $(FORMAL_DIR)/kg_units_$*.log 2>&1 || true
