@@ -1,5 +1,5 @@
 # OpenROAD flow settings for kite_guard on sky130hd; run through `make pnr`,
-# which sets KG_ROOT to the repository and WORK_HOME to build/pnr.
+# which sets KG_ROOT to the repository and WORK_HOME to $(BUILD)/pnr.
 export DESIGN_NAME = kite_guard
 export DESIGN_NICKNAME = kite_guard
 export PLATFORM = sky130hd

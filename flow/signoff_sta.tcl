@@ -1,0 +1,91 @@
+# Layout sign-off on the final database: unrouted nets, setup and hold worst slack
+# per corner, the combinational core-path budget, the clock period and port delays.
+# Inputs from the environment: KG_ODB, KG_SDC, KG_SPEF, KG_SLOW_LIB, KG_FAST_LIB.
+# Each result is a FIGURE line (or FAIL); SIGNOFF DONE marks a complete run.
+set clock_period_ns 20.0
+set failures 0
+proc figure {name value target ok} {
+  global failures
+  puts "FIGURE $name $value (target $target)"
+  if {!$ok} { puts "FAIL $name"; incr failures }
+}
+
+read_db $::env(KG_ODB)
+define_corners slow fast
+read_liberty -corner slow $::env(KG_SLOW_LIB)
+read_liberty -corner fast $::env(KG_FAST_LIB)
+read_sdc $::env(KG_SDC)
+read_spef $::env(KG_SPEF)
+set_propagated_clock [all_clocks]
+
+# A signal net with two or more pins and no wire is unrouted.
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} { continue }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} { continue }
+  if {[$net getWire] eq "NULL"} { incr unrouted }
+}
+figure "unrouted nets" $unrouted 0 [expr {$unrouted == 0}]
+
+# The clock stays the specification's, never relaxed.
+set period [get_property [get_clocks clk] period]
+figure "clock period ns" $period $clock_period_ns [expr {abs($period - $clock_period_ns) < 1e-6}]
+
+# Every port but the clock carries a delay; boot_done also has its false path.
+set sdc_text [read [open $::env(KG_SDC)]]
+set missing {}
+foreach bterm [[ord::get_db_block] getBTerms] {
+  set name [$bterm getName]
+  if {$name eq "clk" || [$bterm getSigType] in {POWER GROUND}} { continue }
+  set kind [expr {[$bterm getIoType] eq "INPUT" ? "input" : "output"}]
+  set pattern "set_${kind}_delay \[^\n\]*\\\[get_ports \\{[string map {[ \\[ ] \\]} $name]\\}\\\]"
+  if {![regexp $pattern $sdc_text]} { lappend missing $name }
+}
+figure "ports without a delay" [llength $missing] 0 [expr {[llength $missing] == 0}]
+if {[llength $missing]} { puts "PORTS $missing" }
+
+foreach corner {slow fast} {
+  foreach check {max min} name {setup hold} {
+    set slack [sta::worst_slack -corner $corner -$check]
+    figure "$name worst slack $corner ns" [format %.3f $slack] ">= 0" [expr {$slack >= 0}]
+    if {$slack < 0} {
+      puts "PATH failing $name path at $corner:"
+      report_checks -path_delay $check -corner $corner -format full
+    }
+  }
+  # Core path: input delay plus output delay leave the specification's 8 ns.
+  set core_paths [find_timing_paths -from [all_inputs] -to [all_outputs] -path_delay max -corner $corner]
+  if {[llength $core_paths] == 0} {
+    figure "core path found $corner" 0 1 0
+  } else {
+    set worst [lindex $core_paths 0]
+    set delay [expr {[$worst data_arrival_time] * 1e9 - 6.0}]
+    figure "core path delay $corner ns" [format %.3f $delay] "<= 8" [expr {[$worst slack] >= 0}]
+    puts "PATH core path $corner ends at [get_full_name [$worst pin]]"
+    report_checks -from [all_inputs] -to [all_outputs] -path_delay max -corner $corner -format full
+  }
+}
+# Size of the routed block: logic cells without fill, tap and decap cells.
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set logic_cells 0
+set flops 0
+set logic_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master getType] ne "CORE"} { continue }
+  if {[regexp {__(fill|tapvpwrvgnd|decap)_} [$master getName]]} { continue }
+  incr logic_cells
+  if {[regexp {__e?s?df[a-z]*_} [$master getName]]} { incr flops }
+  set logic_area [expr {$logic_area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+}
+set die [$block getDieArea]
+set die_area [expr {double([$die dx]) * [$die dy] / ($dbu * $dbu)}]
+puts "FIGURE routed logic cells $logic_cells (specification: well under 15000)"
+puts "FIGURE routed flops $flops (specification: about 3300)"
+puts "FIGURE routed logic cell area um2 [format %.0f $logic_area]"
+puts "FIGURE die area um2 [format %.0f $die_area]"
+report_checks -path_delay max -corner slow -format full
+report_checks -path_delay min -corner fast -format full
+report_design_area
+puts "SIGNOFF DONE failures $failures"
