@@ -34,8 +34,8 @@ What is tested where
 Coverage goals
 ==============
 
-``make coverage`` rebuilds every unit test and both top-level builds (default parameters and
-``PROTECT_TOP`` = 64) with Verilator's line and cover-property coverage, runs them with the
+``make coverage`` rebuilds every unit test and every top-level build (default parameters,
+``PROTECT_TOP`` = 64, and the small-parameter build) with Verilator's line and cover-property coverage, runs them with the
 same arguments as ``make test``, merges the counts with ``verilator_coverage`` and counts the
 RTL (``rtl/*.v``) only; checkers and testbenches are not counted. It fails when:
 
@@ -139,6 +139,10 @@ other tests, the random ones above all, usually hit it too.
    * - ``cp_core_abort_dbg_pending``
      - core abort while a bring-up request waited
      - ``timeout_core_dbg_pending_eq``
+   * - ``cp_core_hold_break_abort``
+     - the paused core changed its address in the abort cycle; the new request is completed by
+       the abort
+     - ``hold_break_abort_write``
    * - ``cp_dbg_resp_okay``
      - bring-up response OKAY
      - ``gcd_dbg_lat0``

@@ -171,6 +171,9 @@ module kg_cover #(
   cover property (@(posedge clk) disable iff (rst) (abort_now && dbg_done) ##1 m_mem_grant);
   cp_core_abort_dbg_pending :
   cover property (@(posedge clk) disable iff (rst) abort_now && s_core_grant && dreq_valid);
+  cp_core_hold_break_abort :
+  cover property (@(posedge clk) disable iff (rst)
+      s_core_pause ##1 (abort_now && s_core_req && core_addr_changed && s_core_grant));
 
   // Bring-up responses and register writes.
   cp_dbg_resp_okay :

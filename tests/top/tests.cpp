@@ -807,6 +807,46 @@ bool reset_mid_dbg() {
     return bench.check_shadow();
 }
 
+// Reset held for several cycles with a core pause and a bring-up access both in
+// flight: the bring-up host keeps requesting through it, nothing is accepted while
+// rst is high, and both masters work normally afterwards.
+bool reset_long() {
+    Bench bench("reset_long", 10);
+    auto* core = new DirectedCore();
+    bench.core.reset(core);
+    bench.mem.periph_timing.mode = GrantMode::kNever;
+    if (!reset_for(bench, 2)) return false;
+    bench.mem.ram_timing.scripted = {60};
+    bench.dbg.queue.push_back(dbg_access(kDbgWordLo + 3, 0xF, 0x5A5A5A5Au));
+    DirectedAccess stalled;
+    stalled.req = {true, (2u << (bench.params.addr_w - 3)) | 5, 0, 0};
+    core->queue.push_back(stalled);
+    if (!bench.run(30)) return false;
+    if (!bench.out.mem_req) return bench.fail("no access on the memory port before the reset");
+    // A second bring-up request is waiting for its grant when reset rises.
+    bench.dbg.queue.push_back(dbg_access(reg_addr(bench.params, kRegId), 0, 0));
+    if (!reset_for(bench, 8)) return false;
+    if (!bench.model.idle()) return bench.fail("model not idle after a long reset");
+    bench.mem.periph_timing = RegionTiming();
+    bench.mem.ram_timing = RegionTiming();
+    int resp = -1;
+    uint32_t data = 0;
+    bench.dbg.queue.push_back(dbg_access(reg_addr(bench.params, kRegId), 0, 0, [&](uint32_t rdata, int rresp) {
+        resp = rresp;
+        data = rdata;
+    }));
+    DirectedAccess fresh;
+    fresh.req = {true, kSpareWord, 0xF, 0x600DF00Du};
+    core->queue.push_back(fresh);
+    if (!drain_dbg(bench, 200) || !bench.run_until(50, [&] { return core->empty(); }) || !bench.run(100)) {
+        return false;
+    }
+    if (resp != kRespOkay || data != kIdValue) return bench.fail("bring-up read after a long reset failed");
+    if (bench.out.fault) return bench.fail("fault after a long reset");
+    if (ram_at(bench, kSpareWord << 2) != 0x600DF00Du) return bench.fail("core write after a long reset missing");
+    return bench.check_shadow();
+}
+
 bool dbg_back_to_back() {
     Bench bench("dbg_back_to_back", 8);
     if (!reset_for(bench, 2)) return false;
@@ -1715,6 +1755,7 @@ std::vector<TestCase> all_tests() {
         {"hold_break_abort_write", [] { return hold_break_abort("hold_break_abort_write", true); }, kBuildDefault | kBuildSmall},
         {"reset_mid_pause", [] { return reset_mid_pause(); }, kBuildDefault},
         {"reset_mid_dbg", [] { return reset_mid_dbg(); }, kBuildDefault},
+        {"reset_long", [] { return reset_long(); }, kBuildDefault},
         {"same_word_write", [] { return same_word_write(); }, kBuildDefault},
         {"dbg_back_to_back", [] { return dbg_back_to_back(); }, kBuildDefault},
         {"dbg_behind_stalled_core", [] { return dbg_behind_stalled_core(); }, kBuildDefault},
