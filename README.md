@@ -62,6 +62,25 @@ missed):
 | core pause cycles per bring-up RAM access, same conditions | at most 1 |
 | bring-up latency / core cost with RAM wait states 1, 3 and random 0..4 (3,000 accesses each) | exactly 3 + *R* + *W* / 1 + *W* per access, as specified: at most 5/2, 9/4, 11/5 |
 
+Besides `make test`, CI runs three sign-off targets, each failing on a miss:
+
+- `make formal`: SymbiYosys proofs (abc pdr, unbounded) of the key control
+  properties: no illegal pattern and no write on an aliased or protected
+  address on `m_mem_we`, no memory enables without a request, `m_mem_req` low in
+  the abort cycle, the pause rule, the abort exactly at TIMEOUT (at 256 and at
+  2), the port request stable while un-granted, ownership locked, the bring-up
+  grant and response rules, the trace count and frozen write, the sticky fault;
+  15 proofs, each also written as a concurrent property bound in every
+  simulation (the mapping is at the top of `formal/formal.mk`);
+- `make coverage`: all unit and top-level tests rebuilt with Verilator
+  coverage; 100% of the RTL's line points and 100% of its branch points (one
+  unreachable arm excluded, with its reason, in
+  `tests/coverage/exclusions.txt`; minimum 90%), and every cover point of the
+  test plan (`doc/testplan.rst`) hit by its named test;
+- `make mutants`: the 30 one-line RTL faults of `tests/mutants/mutants.tsv`
+  (15 in control logic), each applied to its own copy and run against the test
+  the table names: 30 killed.
+
 What is not done yet is in the known-issues list, `KNOWN_ISSUES.md`.
 
 ## Commands
@@ -69,17 +88,30 @@ What is not done yet is in the known-issues list, `KNOWN_ISSUES.md`.
     make lint     # Verilator -Wall and slang on RTL and checkers, Verible format check
     make test     # unit tests, model self-test, top-level harness, known-issue tests
     make elab     # Yosys read_slang; fails on a latch, loop, undriven or multiply driven net
-    .ci/run       # what CI runs: installs what is missing, then lint, test and elab
+    make formal   # SymbiYosys proofs of the key control properties, a PASS/FAIL line each
+    make coverage # line, branch and cover-point figures of all tests; fails below 90%
+    make mutants  # the mutant table, each fault on its own copy against its test
+    .ci/run       # what CI runs: installs what is missing, then all six targets
 
 Single tests: `make test-<unit>` (for example `make test-kg_arbiter`),
 `make test-model`, `make test-top`. Build output goes to `build/`
 (`BUILD=...` moves it); `JOBS=N` sets parallel jobs.
 
 `make pnr` takes the block through the OpenROAD flow (`$FLOW_HOME`) with
-`flow/config.mk` and `flow/constraint.sdc`; it is a release step, outside CI.
+`flow/config.mk` and `flow/constraint.sdc`, then checks from the final layout
+that every net is routed, the router reports no DRC violation, setup and hold
+slack are non-negative at the slow and fast corners, the combinational core path
+fits its 8 ns and every port has a delay; then it runs the routed netlist with
+the kit's cell models in one top-level harness test (Verilator) and from X
+through reset (Icarus Verilog). It is a release step, outside CI;
+`make pnr-check`, `make pnr-gate-top` and `make pnr-gate-x` rerun the checks on
+an existing layout. Its figures are in the known-issues list until a run of
+the current RTL has passed.
 
-Tools: Verilator 5.052, slang, Yosys with `read_slang`, Verible, g++ (C++17),
-GNU make; OpenROAD flow scripts and the sky130A kit for `make pnr`.
+Tools: Verilator 5.052 (with `verilator_coverage`), slang, Yosys with
+`read_slang` and `yosys-abc`, SymbiYosys with Yices, Verible, g++ (C++17),
+Python 3, GNU make; OpenROAD flow scripts, the sky130A kit and Icarus Verilog
+for `make pnr`.
 
 ## Repository layout
 
@@ -92,9 +124,13 @@ GNU make; OpenROAD flow scripts and the sky130A kit for `make pnr`.
 | `tests/top/` | top-level harness, memory model, instruction-set model, traffic |
 | `tests/cases/` | GCD listing, input pairs, fixed seeds |
 | `tests/fixtures/` | inputs taken from elsewhere (none at present) |
-| `flow/` | OpenROAD flow settings and timing constraints |
+| `tests/coverage/` | coverage target, figures script, exclusion list |
+| `tests/mutants/` | mutant table, its make fragment and runner |
+| `tests/gate/` | gate-level start-from-X testbench |
+| `formal/` | SymbiYosys proofs and their property harnesses |
+| `flow/` | OpenROAD flow settings, timing constraints, layout sign-off |
 | `scripts/` | the elaboration check |
-| `doc/` | specification |
+| `doc/` | specification, test plan |
 
 ## Integration
 
