@@ -1,6 +1,6 @@
-=====================================
+===========================================
 kite-guard memory-port guard: specification
-=====================================
+===========================================
 
 .. contents::
    :local:
