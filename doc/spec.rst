@@ -985,6 +985,22 @@ Targets and the make targets that measure them
    * - lint, elaboration clean
      - no warning unwaived
      - ``make lint``, ``make elab``
+   * - RTL line and branch coverage; test-plan cover points
+     - at least 90% each; every point hit
+     - ``make coverage``
+   * - key control properties
+     - proved, unbounded
+     - ``make formal``
+   * - one-line RTL mutants
+     - 30 killed, at most 2 waived
+     - ``make mutants``
+   * - layout at 20 ns, slow and fast corners
+     - every net routed, no router DRC violation, no negative setup or hold
+       slack, core path within 8 ns
+     - ``make pnr``
+   * - size
+     - about 3,300 flops, well under 15,000 cells
+     - ``make pnr``
 
 Verification
 ============
@@ -999,3 +1015,8 @@ Verification
 * Units: each unit has its own self-checking test with an independent model.
 * Bound checkers (``rtl/sva/``): handshakes and invariants of every unit and the
   top, on under ``--assert`` in every simulation.
+* Sign-off: SymbiYosys proofs of the key control properties, each also a
+  concurrent property in the bound checkers; line, branch and cover-point
+  coverage of all tests against the test plan (*kite-guard: test plan*); a table
+  of one-line RTL mutants, each run against the test that must catch it; the
+  layout with its per-corner timing and the netlist's gate-level tests.
