@@ -11,7 +11,7 @@ BUILD ?= build
 
 RTL_SRCS := $(shell cat rtl/kite_guard.f)
 SVA_SRCS := $(shell cat rtl/sva/kg_sva.f)
-HDL_FORMATTED := rtl/kg_defs.vh $(RTL_SRCS) $(SVA_SRCS)
+HDL_FORMATTED := rtl/kg_defs.vh rtl/sva/kg_sva_rules.svh $(RTL_SRCS) $(SVA_SRCS)
 
 # Simulation builds: checkers on, random initial state wherever the test asks
 # for it at run time (+verilator+rand+reset+2).
@@ -31,7 +31,8 @@ all: lint test elab
 # default the test name, so one unit can have several parameter variants),
 # $(1)_VFLAGS (e.g. -G overrides) and $(1)_ARGS from the unit's fragment.
 define UNIT_RULES
-$(BUILD)/unit/$(1)/V$(1): $$($(1)_SRCS) $$($(1)_CPP) rtl/kg_defs.vh
+$(BUILD)/unit/$(1)/V$(1): $$($(1)_SRCS) $$($(1)_CPP) rtl/kg_defs.vh tests/unit/tb_unit.h \
+		rtl/sva/kg_sva_rules.svh
 	@mkdir -p $(BUILD)/unit
 	$(VERILATOR) $(VL_SIM_FLAGS) $(BUILD)/unit/$(1) --top-module $$(or $$($(1)_TOP),$(1)) -o V$(1) \
 		$$($(1)_VFLAGS) $$($(1)_SRCS) $$($(1)_CPP)

@@ -39,17 +39,8 @@ module kg_cover #(
     input wire [$clog2(TRACE_DEPTH+1)-1:0] trace_count
 );
   `include "kg_defs.vh"
+  `include "sva/kg_sva_rules.svh"
 
-  localparam integer RamWordsW = RAM_BYTES_LOG2 - 2;
-
-  function automatic logic legal_we(input logic [3:0] enables);
-    case (enables)
-      4'b0000, 4'b0001, 4'b0010, 4'b0100, 4'b1000, 4'b0011, 4'b1100, 4'b1111: legal_we = 1'b1;
-      default: legal_we = 1'b0;
-    endcase
-  endfunction
-
-  logic core_in_ram;
   logic core_alias;
   logic core_protected_word;
   logic core_write_out_as_read;
@@ -79,24 +70,21 @@ module kg_cover #(
   end
 
   always_comb begin
-    core_in_ram = s_core_addr_next[ADDR_W-1-:3] == KG_WINDOW_RAM;
-    core_alias = core_in_ram && (s_core_addr_next[ADDR_W-4:RamWordsW] != '0);
-    // With the default PROTECT_TOP of 0 the bound compare is constant false by design.
-    /* verilator lint_off UNSIGNED */
-    core_protected_word = core_in_ram && (32'(s_core_addr_next[RamWordsW-1:0]) < PROTECT_TOP);
-    /* verilator lint_on UNSIGNED */
+    core_alias = kg_alias(30'(s_core_addr_next), ADDR_W, RAM_BYTES_LOG2);
+    core_protected_word =
+        kg_protected_word(30'(s_core_addr_next), ADDR_W, RAM_BYTES_LOG2, PROTECT_TOP);
     // A granted core write that went to memory with its enables forced to zero.
     core_write_out_as_read = s_core_grant && m_mem_req && (s_core_we_next != 4'b0000)
         && (m_mem_we == 4'b0000);
     core_recorded = s_core_grant && rec_valid;
-    core_we_legal = legal_we(s_core_we_next);
+    core_we_legal = kg_legal_we(s_core_we_next);
     core_addr_changed = s_core_addr_next != core_addr_prev_reg;
     core_we_changed = s_core_we_next != core_we_prev_reg;
     fault_rose = fault && !fault_prev_reg;
     frozen_rose = trace_frozen && !frozen_prev_reg;
     frozen_fell = !trace_frozen && frozen_prev_reg;
     armed_rose = protect_armed_reg && !armed_prev_reg;
-    dbg_in_ram = s_dbg_addr[ADDR_W-1-:3] == KG_WINDOW_RAM;
+    dbg_in_ram = kg_in_ram(30'(s_dbg_addr), ADDR_W);
     idle_now = s_dbg_grant && !s_dbg_rvalid && !dreq_valid && (wait_count == 9'd0) && !fault
         && !trace_frozen && (trace_count == '0);
   end

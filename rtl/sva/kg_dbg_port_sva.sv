@@ -33,18 +33,11 @@ module kg_dbg_port_sva #(
     input wire [38:0] fev_b
 );
   `include "kg_defs.vh"
+  `include "sva/kg_sva_rules.svh"
 
-  localparam integer RamWordsW = RAM_BYTES_LOG2 - 2;
   localparam [1:0] KindLocal = 2'd0;
   localparam [1:0] KindRegister = 2'd1;
   localparam [1:0] KindMemory = 2'd2;
-
-  function automatic logic legal_we(input logic [3:0] enables);
-    case (enables)
-      4'b0000, 4'b0001, 4'b0010, 4'b0100, 4'b1000, 4'b0011, 4'b1100, 4'b1111: legal_we = 1'b1;
-      default: legal_we = 1'b0;
-    endcase
-  endfunction
 
   // Simulation-only checker state: the shadow model is valid from the first reset edge, so this
   // one flag needs a known power-up value; the unit's own state never relies on one.
@@ -78,23 +71,16 @@ module kg_dbg_port_sva #(
     accept = s_dbg_req && s_dbg_grant;
     model_grant = !slot_full_reg && !dphase_reg;
     // Classifier model, evaluated with the protection state of the accept cycle.
-    /* verilator lint_off UNSIGNED */
-    // With the default PROTECT_TOP of 0 the bound compare is constant false by design.
-    if (!legal_we(s_dbg_we)) class_code = KG_FAULT_ILLEGAL_BE;
-    else if (s_dbg_addr[ADDR_W-4:RamWordsW] != '0) class_code = KG_FAULT_ALIAS;
-    else if ((s_dbg_we != 4'b0000) && protect_armed
-        && (32'(s_dbg_addr[RamWordsW-1:0]) < PROTECT_TOP))
-      class_code = KG_FAULT_PROTECTED;
-    else class_code = KG_FAULT_NONE;
-    /* verilator lint_on UNSIGNED */
+    class_code = kg_check_code(30'(s_dbg_addr), s_dbg_we, protect_armed, ADDR_W, RAM_BYTES_LOG2,
+                               PROTECT_TOP);
     // Decision table of the specification, first matching row.
     decide_kind = KindLocal;
     decide_resp = KG_RESP_DECODE;
-    if (s_dbg_addr[ADDR_W-1-:3] == KG_WINDOW_REGS) begin
+    if (kg_in_regs(30'(s_dbg_addr), ADDR_W)) begin
       if (s_dbg_addr[ADDR_W-4:8] != '0) decide_resp = KG_RESP_DECODE;
       else if ((s_dbg_we != 4'b0000) && (s_dbg_we != 4'b1111)) decide_resp = KG_RESP_BLOCKED;
       else decide_kind = KindRegister;
-    end else if (s_dbg_addr[ADDR_W-1-:3] == KG_WINDOW_RAM) begin
+    end else if (kg_in_ram(30'(s_dbg_addr), ADDR_W)) begin
       if (class_code == KG_FAULT_ALIAS) decide_resp = KG_RESP_DECODE;
       else if (class_code != KG_FAULT_NONE) decide_resp = KG_RESP_BLOCKED;
       else decide_kind = KindMemory;
@@ -127,7 +113,7 @@ module kg_dbg_port_sva #(
     if (accept) begin
       slot_kind_reg <= decide_kind;
       slot_resp_reg <= decide_resp;
-      slot_fault_reg <= (s_dbg_addr[ADDR_W-1-:3] == KG_WINDOW_RAM) ? class_code : KG_FAULT_NONE;
+      slot_fault_reg <= kg_in_ram(30'(s_dbg_addr), ADDR_W) ? class_code : KG_FAULT_NONE;
       slot_addr_reg <= s_dbg_addr;
       slot_we_reg <= s_dbg_we;
       slot_wdata_reg <= s_dbg_wdata;

@@ -23,15 +23,7 @@ module kg_req_check_sva #(
     input wire creq_hold_break
 );
   `include "kg_defs.vh"
-
-  localparam integer RamWordsW = RAM_BYTES_LOG2 - 2;
-
-  function automatic logic legal_we(input logic [3:0] enables);
-    case (enables)
-      4'b0000, 4'b0001, 4'b0010, 4'b0100, 4'b1000, 4'b0011, 4'b1100, 4'b1111: legal_we = 1'b1;
-      default: legal_we = 1'b0;
-    endcase
-  endfunction
+  `include "sva/kg_sva_rules.svh"
 
   // Simulation-only checker state: the shadow model is valid from the first reset edge, so this
   // one flag needs a known power-up value; the unit's own state never relies on one.
@@ -56,18 +48,11 @@ module kg_req_check_sva #(
   logic [2:0] model_code;
 
   always_comb begin
-    model_alias = (s_core_addr_next[ADDR_W-1-:3] == KG_WINDOW_RAM)
-        && (s_core_addr_next[ADDR_W-4:RamWordsW] != '0);
-    // With the default PROTECT_TOP of 0 the bound compare is constant false by design.
-    /* verilator lint_off UNSIGNED */
-    model_protected = (s_core_addr_next[ADDR_W-1-:3] == KG_WINDOW_RAM)
-        && (s_core_we_next != 4'b0000) && protect_armed
-        && (32'(s_core_addr_next[RamWordsW-1:0]) < PROTECT_TOP);
-    /* verilator lint_on UNSIGNED */
-    if (!legal_we(s_core_we_next)) model_class_code = KG_FAULT_ILLEGAL_BE;
-    else if (model_alias) model_class_code = KG_FAULT_ALIAS;
-    else if (model_protected) model_class_code = KG_FAULT_PROTECTED;
-    else model_class_code = KG_FAULT_NONE;
+    model_alias = kg_alias(30'(s_core_addr_next), ADDR_W, RAM_BYTES_LOG2);
+    model_protected = kg_protected_hit(30'(s_core_addr_next), s_core_we_next, protect_armed, ADDR_W,
+                                       RAM_BYTES_LOG2, PROTECT_TOP);
+    model_class_code = kg_check_code(30'(s_core_addr_next), s_core_we_next, protect_armed, ADDR_W,
+                                     RAM_BYTES_LOG2, PROTECT_TOP);
     model_continuation = paused_reg && s_core_req && (s_core_addr_next == held_addr_reg)
         && (s_core_we_next == held_we_reg);
     model_hold_break = paused_reg && !model_continuation;
@@ -95,7 +80,7 @@ module kg_req_check_sva #(
 
   // The combinational path is live in reset too, so the write-safety rules hold in every cycle.
   a_req_check_we_legal :
-  assert property (@(posedge clk) disable iff (!seen_reset_reg) legal_we(creq_we))
+  assert property (@(posedge clk) disable iff (!seen_reset_reg) kg_legal_we(creq_we))
   else $error("req_check: creq_we carries illegal enable pattern %b", creq_we);
 
   a_req_check_no_alias_write :

@@ -14,40 +14,21 @@ module kg_req_classify_sva #(
     input wire [3:0] we_safe
 );
   `include "kg_defs.vh"
+  `include "sva/kg_sva_rules.svh"
 
-  localparam integer RamWordsW = RAM_BYTES_LOG2 - 2;
-
-  function automatic logic legal_we(input logic [3:0] enables);
-    case (enables)
-      4'b0000, 4'b0001, 4'b0010, 4'b0100, 4'b1000, 4'b0011, 4'b1100, 4'b1111: legal_we = 1'b1;
-      default: legal_we = 1'b0;
-    endcase
-  endfunction
-
-  // Independent model of the classification, straight from the specification's list.
+  // Model of the classification from the shared checker rules, independent of the RTL.
   logic model_in_ram;
   logic model_in_regs;
-  logic model_alias;
-  logic model_protected;
   logic [2:0] model_code;
 
   always_comb begin
-    model_in_ram = addr[ADDR_W-1-:3] == KG_WINDOW_RAM;
-    model_in_regs = addr[ADDR_W-1-:3] == KG_WINDOW_REGS;
-    model_alias = model_in_ram && (addr[ADDR_W-4:RamWordsW] != '0);
-    // With the default PROTECT_TOP of 0 the bound compare is constant false by design.
-    /* verilator lint_off UNSIGNED */
-    model_protected = model_in_ram && (we != 4'b0000) && protect_armed
-        && (32'(addr[RamWordsW-1:0]) < PROTECT_TOP);
-    /* verilator lint_on UNSIGNED */
-    if (!legal_we(we)) model_code = KG_FAULT_ILLEGAL_BE;
-    else if (model_alias) model_code = KG_FAULT_ALIAS;
-    else if (model_protected) model_code = KG_FAULT_PROTECTED;
-    else model_code = KG_FAULT_NONE;
+    model_in_ram = kg_in_ram(30'(addr), ADDR_W);
+    model_in_regs = kg_in_regs(30'(addr), ADDR_W);
+    model_code = kg_check_code(30'(addr), we, protect_armed, ADDR_W, RAM_BYTES_LOG2, PROTECT_TOP);
   end
 
   a_classify_we_safe_legal :
-  assert final (legal_we(we_safe))
+  assert final (kg_legal_we(we_safe))
   else $error("classify: illegal enable pattern %b on we_safe", we_safe);
 
   a_classify_we_safe_zero_on_fault :

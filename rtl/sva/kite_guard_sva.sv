@@ -50,17 +50,10 @@ module kite_guard_sva #(
     input wire [$clog2(TRACE_DEPTH+1)-1:0] trace_count
 );
   `include "kg_defs.vh"
+  `include "sva/kg_sva_rules.svh"
 
-  localparam integer RamWordsW = RAM_BYTES_LOG2 - 2;
   localparam integer LatencyBound = 3;
   localparam integer IdleBound = 4;
-
-  function automatic logic legal_we(input logic [3:0] enables);
-    case (enables)
-      4'b0000, 4'b0001, 4'b0010, 4'b0100, 4'b1000, 4'b0011, 4'b1100, 4'b1111: legal_we = 1'b1;
-      default: legal_we = 1'b0;
-    endcase
-  endfunction
 
   // Simulation-only checker state: the shadow model is valid from the first reset edge, so this
   // one flag needs a known power-up value; the design's own state never relies on one.
@@ -70,7 +63,6 @@ module kite_guard_sva #(
   always_ff @(posedge clk) if (rst) seen_reset_reg <= 1'b1;
 
   logic port_ungranted;
-  logic port_in_ram;
   logic port_alias;
   logic port_protected_write;
   logic core_armed_now;
@@ -98,13 +90,9 @@ module kite_guard_sva #(
 
   always_comb begin
     port_ungranted = m_mem_req && !m_mem_grant;
-    port_in_ram = m_mem_addr[ADDR_W-1-:3] == KG_WINDOW_RAM;
-    port_alias = port_in_ram && (m_mem_addr[ADDR_W-4:RamWordsW] != '0);
-    // With the default PROTECT_TOP of 0 the bound compare is constant false by design.
-    /* verilator lint_off UNSIGNED */
-    port_protected_write = m_mem_req && port_in_ram && (m_mem_we != 4'b0000)
-        && (32'(m_mem_addr[RamWordsW-1:0]) < PROTECT_TOP);
-    /* verilator lint_on UNSIGNED */
+    port_alias = kg_alias(30'(m_mem_addr), ADDR_W, RAM_BYTES_LOG2);
+    port_protected_write = m_mem_req && (m_mem_we != 4'b0000) &&
+        kg_protected_word(30'(m_mem_addr), ADDR_W, RAM_BYTES_LOG2, PROTECT_TOP);
     core_armed_now = creq_first ? protect_armed_reg : core_start_armed_reg;
     port_is_core_request = s_core_req && (m_mem_addr == s_core_addr_next)
         && (m_mem_we == s_core_we_next);
@@ -175,7 +163,7 @@ module kite_guard_sva #(
   else $error("top: s_core_grant without s_core_req");
 
   a_top_mem_we_legal :
-  assert property (@(posedge clk) disable iff (!seen_reset_reg) legal_we(m_mem_we))
+  assert property (@(posedge clk) disable iff (!seen_reset_reg) kg_legal_we(m_mem_we))
   else $error("top: illegal enable pattern %b reached m_mem_we", m_mem_we);
 
   a_top_mem_we_zero_without_req :

@@ -1,7 +1,7 @@
 # make coverage: every unit test and the top-level harness rebuilt with Verilator line and
 # cover-property coverage, run, merged, and checked against the requirements' figures.
 COV_DIR := $(BUILD)/coverage
-COV_VFLAGS := --coverage-line --coverage-user
+COV_VFLAGS := --coverage-line --coverage-user --coverage-expr
 # Writes each model's counts at its final(); bound to the build's top module.
 COV_HOOK := tests/coverage/kg_cov_save.sv tests/coverage/kg_cov_save.cpp
 # The test plan's cover points, added here unless the checker file list already has them.
@@ -14,7 +14,8 @@ COV_UNIT_TESTS := $(filter-out $(patsubst test-%,%,$(KNOWN_ISSUE_TARGETS)),$(UNI
 
 # $(1) unit test name: the unit's own sources, top, flags and arguments, plus coverage.
 define COV_UNIT_RULES
-$(COV_DIR)/unit/$(1)/V$(1): $$($(1)_SRCS) $$($(1)_CPP) rtl/kg_defs.vh $(COV_HOOK)
+$(COV_DIR)/unit/$(1)/V$(1): $$($(1)_SRCS) $$($(1)_CPP) rtl/kg_defs.vh $(COV_HOOK) \
+		tests/unit/tb_unit.h rtl/sva/kg_sva_rules.svh
 	@mkdir -p $(COV_DIR)/unit
 	$(VERILATOR) $(VL_SIM_FLAGS) $(COV_DIR)/unit/$(1) $(COV_VFLAGS) \
 		--top-module $$(or $$($(1)_TOP),$(1)) +define+KG_COV_TOP=$$(or $$($(1)_TOP),$(1)) \

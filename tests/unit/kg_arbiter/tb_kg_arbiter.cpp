@@ -7,6 +7,7 @@
 #include <memory>
 #include <random>
 
+#include "../tb_unit.h"
 #include "Vkg_arbiter.h"
 #include "verilated.h"
 
@@ -16,13 +17,10 @@
 
 namespace {
 
+using namespace tb_unit;
+
 constexpr int kAddrW = TB_ADDR_W;
 constexpr uint32_t kAddrMask = (1u << kAddrW) - 1u;
-
-// Fault codes, numbered as in the specification's check fault table.
-constexpr uint32_t kCodeNone = 0;
-constexpr uint32_t kCodeIllegalBe = 2;
-constexpr uint32_t kCodeTimeout = 5;
 
 struct Inputs {
   bool rst = true;
@@ -43,21 +41,21 @@ struct Inputs {
   uint32_t rdata = 0;
 };
 
-// Transaction record fields, positions as in the specification's record table.
+// Transaction record fields.
 struct Record {
   uint32_t addr, timed_out, owner, wdata, we, code, wait, timestamp;
 };
 
-Record unpack(const uint32_t words[3]) {
+Record unpack(const uint32_t words[kRecWords]) {
   Record rec{};
-  rec.addr = words[0] & 0x3FFFFFFFu;
-  rec.timed_out = (words[0] >> 30) & 1u;
-  rec.owner = (words[0] >> 31) & 1u;
-  rec.wdata = words[1];
-  rec.we = words[2] & 0xFu;
-  rec.code = (words[2] >> 4) & 0x7u;
-  rec.wait = (words[2] >> 7) & 0x1FFu;
-  rec.timestamp = (words[2] >> 16) & 0xFFFFu;
+  rec.addr = record_field(words, kRecAddrLsb, kRecAddrW);
+  rec.timed_out = record_field(words, kRecTimedOutBit, 1);
+  rec.owner = record_field(words, kRecOwnerBit, 1);
+  rec.wdata = record_field(words, kRecWdataLsb, 32);
+  rec.we = record_field(words, kRecWeLsb, 4);
+  rec.code = record_field(words, kRecCodeLsb, kRecCodeW);
+  rec.wait = record_field(words, kRecWaitLsb, kRecWaitW);
+  rec.timestamp = record_field(words, kRecTsLsb, kRecTsW);
   return rec;
 }
 
@@ -101,8 +99,8 @@ struct ArbiterModel {
     out.rec.owner = dbg;
     out.rec.wdata = out.m_wdata;
     out.rec.we = dbg ? in.dreq_we : in.creq_we_orig;
-    const uint32_t check_code = dbg ? kCodeNone : in.creq_code;
-    out.rec.code = check_code != kCodeNone ? check_code : (in.abort_now ? kCodeTimeout : kCodeNone);
+    const uint32_t check_code = dbg ? kFaultNone : in.creq_code;
+    out.rec.code = check_code != kFaultNone ? check_code : (in.abort_now ? kFaultTimeout : kFaultNone);
     out.rec.wait = in.wait_count;
     out.rec.timestamp = in.timestamp;
     return out;
@@ -163,7 +161,7 @@ class Bench {
     if (expected != actual) report(what, expected, actual, " (directed)");
   }
 
-  long errors() const { return errors_; }
+  long errors() const { return mismatches_.count(); }
   long cycles() const { return cycle_; }
   long records() const { return records_; }
   long aborts_completed() const { return aborts_completed_; }
@@ -203,7 +201,7 @@ class Bench {
     out.dbg_rdata = dut_->dbg_rdata;
     out.dbg_rdata_timeout = dut_->dbg_rdata_timeout;
     out.rec_valid = dut_->rec_valid;
-    const uint32_t words[3] = {dut_->rec_data[0], dut_->rec_data[1], dut_->rec_data[2]};
+    const uint32_t words[kRecWords] = {dut_->rec_data[0], dut_->rec_data[1], dut_->rec_data[2]};
     out.rec = unpack(words);
     return out;
   }
@@ -263,11 +261,7 @@ class Bench {
   }
 
   void report(const char* signal, uint32_t expected, uint32_t actual, const char* note) {
-    if (errors_ < 30) {
-      std::fprintf(stderr, "MISMATCH cycle %ld signal %s expected 0x%x actual 0x%x%s\n", cycle_,
-                   signal, expected, actual, note);
-    }
-    ++errors_;
+    mismatches_.report(cycle_, signal, expected, actual, note);
   }
 
   std::unique_ptr<Vkg_arbiter> dut_;
@@ -276,7 +270,7 @@ class Bench {
   Outputs expected_{};
   bool checking_ = false;
   long cycle_ = 0;
-  long errors_ = 0;
+  MismatchLog mismatches_{"cycle", 30};
   long records_ = 0;
   long aborts_completed_ = 0;
   long exceptions_ = 0;
@@ -290,12 +284,12 @@ Inputs quiet() {
   return in;
 }
 
-void set_core(Inputs& in, uint32_t addr, uint32_t we, uint32_t code = kCodeNone) {
+void set_core(Inputs& in, uint32_t addr, uint32_t we, uint32_t code = kFaultNone) {
   in.creq_valid = true;
   in.creq_addr = addr;
   in.creq_we_orig = we;
   in.creq_code = code;
-  in.creq_we = code == kCodeNone ? we : 0;
+  in.creq_we = code == kFaultNone ? we : 0;
   in.creq_wdata = 0xC0DE0000u ^ addr;
 }
 
@@ -451,7 +445,7 @@ void directed(Bench& bench) {
     bench.expect("core abort core_grant", 1, out.core_grant);
     bench.expect("core abort rec_valid", 1, out.rec_valid);
     bench.expect("core abort rec timed out", 1, out.rec.timed_out);
-    bench.expect("core abort rec code", kCodeTimeout, out.rec.code);
+    bench.expect("core abort rec code", kFaultTimeout, out.rec.code);
     bench.expect("core abort rec wait", 4, out.rec.wait);
     bench.expect("core abort rec enables", 0xF, out.rec.we);
     bench.expect("core abort rec timestamp", 0xBEEF, out.rec.timestamp);
@@ -467,11 +461,11 @@ void directed(Bench& bench) {
   // Abort of a request that already has a check code keeps that code.
   {
     Inputs in = quiet();
-    set_core(in, 0x160, 0x6, kCodeIllegalBe);
+    set_core(in, 0x160, 0x6, kFaultIllegalBe);
     in.abort_now = true;
     in.wait_count = 9;
     Outputs out = bench.cycle(in);
-    bench.expect("coded abort rec code", kCodeIllegalBe, out.rec.code);
+    bench.expect("coded abort rec code", kFaultIllegalBe, out.rec.code);
     bench.expect("coded abort rec timed out", 1, out.rec.timed_out);
     bench.expect("coded abort rec enables", 0x6, out.rec.we);
     in.abort_now = false;
@@ -505,7 +499,7 @@ void directed(Bench& bench) {
     bench.expect("dbg abort m_mem_req", 0, out.m_req);
     bench.expect("dbg abort dbg_done", 1, out.dbg_done);
     bench.expect("dbg abort rec owner", 1, out.rec.owner);
-    bench.expect("dbg abort rec code", kCodeTimeout, out.rec.code);
+    bench.expect("dbg abort rec code", kFaultTimeout, out.rec.code);
     bench.expect("dbg abort rec write data", 0xDB600000u ^ 0x240u, out.rec.wdata);
     in = quiet();
     in.rdata = 0x77777777u;
@@ -556,7 +550,7 @@ void random_traffic(Bench& bench, std::mt19937& rng, long cycles) {
     if (!core_hold || rng() % 100 < 8) {
       const bool valid = rng() % 100 < core_percent;
       const uint32_t we = rng() & 0xFu;
-      const uint32_t code = rng() % 4 == 0 ? 1 + rng() % 4 : kCodeNone;
+      const uint32_t code = rng() % 4 == 0 ? 1 + rng() % 4 : kFaultNone;
       set_core(in, rng() & kAddrMask, we, code);
       in.creq_valid = valid;
       // The arbiter forwards the sanitized enables as given, whatever the code says.
@@ -588,7 +582,7 @@ void random_traffic(Bench& bench, std::mt19937& rng, long cycles) {
     bench.cycle(in);
 
     const bool waiting = bench.port_waiting(in);
-    watchdog_count = in.rst || !waiting ? 0 : std::min(watchdog_count + 1, 511u);
+    watchdog_count = in.rst || !waiting ? 0 : std::min(watchdog_count + 1, kWaitMax);
     core_hold = !in.rst && in.creq_valid && bench.core_paused();
     if (in.rst || bench.dbg_done()) dbg_pending = false;
     if (in.rst) in.dreq_valid = false;
@@ -617,10 +611,13 @@ int main(int argc, char** argv) {
                  bench.locked_cycles(), bench.dbg_wins());
     ++coverage_holes;
   }
-  const bool failed = bench.errors() != 0 || coverage_holes != 0 || context->gotError();
-  std::printf("kg_arbiter (ADDR_W %d): %ld cycles, %ld records, %ld aborts, %ld choice exceptions, "
-              "%ld mismatches: %s\n",
-              kAddrW, bench.cycles(), bench.records(), bench.aborts_completed(),
-              bench.exceptions(), bench.errors(), failed ? "FAIL" : "PASS");
-  return failed ? 1 : 0;
+  Verdict verdict;
+  verdict.require(bench.errors() == 0, "mismatches");
+  verdict.require(coverage_holes == 0, "coverage holes");
+  verdict.require(!context->gotError(), "simulation error");
+  return verdict.finish_line(
+      "kg_arbiter (ADDR_W %d): %ld cycles, %ld records, %ld aborts, %ld choice exceptions, %ld "
+      "mismatches",
+      kAddrW, bench.cycles(), bench.records(), bench.aborts_completed(), bench.exceptions(),
+      bench.errors());
 }

@@ -9,33 +9,13 @@
 #include <random>
 #include <string>
 
+#include "../tb_unit.h"
 #include "Vkg_dbg_port.h"
 #include "verilated.h"
 
 namespace {
 
-constexpr uint32_t kRespOkay = 0;
-constexpr uint32_t kRespDecode = 1;
-constexpr uint32_t kRespBlocked = 2;
-constexpr uint32_t kRespTimeout = 3;
-
-constexpr uint32_t kFaultNone = 0;
-constexpr uint32_t kFaultIllegalBe = 2;
-constexpr uint32_t kFaultAlias = 3;
-constexpr uint32_t kFaultProtected = 4;
-
-constexpr uint32_t kWindowRam = 0;
-constexpr uint32_t kWindowRegs = 7;
-constexpr uint32_t kRegOffsetBits = 8;
-constexpr uint32_t kWeRead = 0x0;
-constexpr uint32_t kWeFull = 0xF;
-
-// Fault event layout, from the specification's fault event table.
-constexpr int kFevAddrLsb = 4;
-constexpr int kFevOwnerBit = 34;
-constexpr int kFevCodeLsb = 35;
-constexpr int kFevValidBit = 38;
-constexpr uint64_t kOwnerBringUp = 1;
+using namespace tb_unit;
 
 // Cycles an emulated stuck memory stays un-granted before the arbiter aborts.
 constexpr int kAbortAfter = 6;
@@ -59,22 +39,6 @@ struct Params {
     return (addr >> kRegOffsetBits) & ((1u << width) - 1);
   }
 };
-
-bool legal_enables(uint32_t we) {
-  switch (we) {
-    case 0x0:
-    case 0x1:
-    case 0x2:
-    case 0x4:
-    case 0x8:
-    case 0x3:
-    case 0xC:
-    case 0xF:
-      return true;
-    default:
-      return false;
-  }
-}
 
 enum class Kind { kLocal, kRegister, kMemory };
 
@@ -155,7 +119,7 @@ class PortModel {
   uint64_t fev_b() const {
     if (!fev_valid()) return 0;
     return (1ull << kFevValidBit) | (static_cast<uint64_t>(fault_) << kFevCodeLsb) |
-           (kOwnerBringUp << kFevOwnerBit) | (static_cast<uint64_t>(addr_) << kFevAddrLsb) | we_;
+           (static_cast<uint64_t>(kOwnerDbg) << kFevOwnerBit) | (static_cast<uint64_t>(addr_) << kFevAddrLsb) | we_;
   }
   bool busy() const { return slot_valid_ || data_phase_ || resp_valid_; }
 
@@ -268,10 +232,7 @@ class Bench {
     return value;
   }
 
-  uint32_t legal_write_enables() {
-    static const uint32_t kWrites[] = {0x1, 0x2, 0x4, 0x8, 0x3, 0xC, 0xF};
-    return kWrites[random() % 7];
-  }
+  uint32_t legal_write_enables() { return kLegalWrites[random() % kLegalWriteCount]; }
 
   uint32_t illegal_enables() {
     uint32_t we = random() & 0xF;
@@ -501,7 +462,7 @@ class Bench {
   }
 
   void random_phase(long cycles) {
-    for (long index = 0; index < cycles && mismatches_ < kMaxMismatches; ++index) {
+    for (long index = 0; index < cycles && mismatches_.count() < kMaxMismatches; ++index) {
       if (!host_req_ && chance(60)) {
         issue(make_request(static_cast<ReqClass>(random() % kReqClassCount)));
       } else if (host_req_ && !model_.grant(false)) {
@@ -529,20 +490,12 @@ class Bench {
     }
     std::printf("  reset cycles with the slot empty: %ld with a request, %ld without\n", reset_with_request_,
                 reset_slot_empty_);
-    if (!covered) {
-      std::printf("FAIL: a decision-table row was never exercised\n");
-      return 1;
-    }
-    if (reset_with_request_ == 0 || reset_slot_empty_ == 0) {
-      std::printf("FAIL: the grant was never checked in reset with the slot empty\n");
-      return 1;
-    }
-    if (mismatches_ != 0) {
-      std::printf("FAIL: %ld mismatches\n", mismatches_);
-      return 1;
-    }
-    std::printf("PASS\n");
-    return 0;
+    Verdict verdict;
+    verdict.require(covered, "a decision-table row was never exercised");
+    verdict.require(reset_with_request_ != 0 && reset_slot_empty_ != 0,
+                    "the grant was never checked in reset with the slot empty");
+    verdict.require(mismatches_.count() == 0, std::to_string(mismatches_.count()) + " mismatches");
+    return verdict.finish();
   }
 
  private:
@@ -562,12 +515,7 @@ class Bench {
   }
 
   void check(const char* signal, uint64_t expected, uint64_t actual) {
-    if (expected == actual) return;
-    ++mismatches_;
-    if (mismatches_ <= kMaxMismatches) {
-      std::printf("cycle %ld: %s expected 0x%llx actual 0x%llx\n", cycle_, signal,
-                  static_cast<unsigned long long>(expected), static_cast<unsigned long long>(actual));
-    }
+    mismatches_.check(cycle_, signal, expected, actual);
   }
 
   // Every output, every cycle; fields qualified by a valid are compared while it is high.
@@ -619,7 +567,7 @@ class Bench {
   std::mt19937 rng_;
   bool checking_ = false;
   long cycle_ = 0;
-  long mismatches_ = 0;
+  MismatchLog mismatches_{"cycle", kMaxMismatches};
   long accepted_ = 0;
   long responses_ = 0;
   long outstanding_ = 0;

@@ -10,50 +10,15 @@
 #include <string>
 #include <vector>
 
+#include "../tb_unit.h"
 #include "Vkg_regs.h"
 #include "verilated.h"
 
 namespace {
 
-// Register window word offsets and values, from the specification's register table.
-constexpr uint32_t kRegId = 0x00;
-constexpr uint32_t kRegConfig0 = 0x01;
-constexpr uint32_t kRegConfig1 = 0x02;
-constexpr uint32_t kRegProtect = 0x03;
-constexpr uint32_t kRegFaultStatus = 0x04;
-constexpr uint32_t kRegFaultInfo = 0x05;
-constexpr uint32_t kRegFaultAddr = 0x06;
-constexpr uint32_t kRegFaultTime = 0x07;
-constexpr uint32_t kRegFaultCount = 0x08;
-constexpr uint32_t kRegMaxWait = 0x09;
-constexpr uint32_t kRegFaultMask = 0x0A;
-constexpr uint32_t kRegTraceCtrl = 0x0B;
-constexpr uint32_t kRegCycle = 0x0C;
-constexpr uint32_t kRegTraceBase = 0x80;
-constexpr uint32_t kTraceWords = 4;
-constexpr uint32_t kTraceDataWords = 3;
+using namespace tb_unit;
 
-constexpr uint32_t kIdValue = 0x4B470001;
-constexpr uint32_t kFaultMaskReset = 0x3E;
-constexpr uint32_t kFaultMaskWritable = 0x3E;
-constexpr uint32_t kStickyBits = 0x3E;
-constexpr uint32_t kFaultBit = 0x1;
-constexpr uint32_t kRearmBit = 0x1;
-constexpr uint32_t kFreezeBit = 0x2;
-constexpr uint32_t kCountMax = 65535;
-constexpr uint32_t kWaitMask = 0x1FF;
-constexpr uint32_t kProtectTopMask = 0x7FFFFFFF;
-constexpr uint32_t kProtectArmedBit = 31;
-
-constexpr uint32_t kCodeProtocol = 1;
-constexpr uint32_t kCodeTimeout = 5;
-
-// Fault event layout, from the specification's fault event table.
-constexpr int kFevAddrLsb = 4;
-constexpr int kFevOwnerBit = 34;
-constexpr int kFevCodeLsb = 35;
-constexpr int kFevValidBit = 38;
-constexpr uint64_t kFevAddrMask = 0x3FFFFFFF;
+constexpr uint32_t kWaitMask = (1u << kRecWaitW) - 1u;
 
 constexpr int kMaxMismatches = 10;
 
@@ -99,8 +64,8 @@ struct RegInputs {
 struct TraceContent {
   std::vector<uint32_t> words;
   uint32_t read(uint32_t index, uint32_t word, uint32_t count) const {
-    if (index >= count || word >= kTraceDataWords) return 0;
-    return words[index * kTraceDataWords + word];
+    if (index >= count || word >= kRecWords) return 0;
+    return words[index * kRecWords + word];
   }
 };
 
@@ -110,26 +75,27 @@ class RegsModel {
 
   bool mapped(uint32_t offset) const {
     if (offset <= kRegCycle) return true;
-    return offset >= kRegTraceBase && (offset - kRegTraceBase) / kTraceWords < params_.trace_depth;
+    return offset >= kRegTraceBase && (offset - kRegTraceBase) / kRegTraceStride < params_.trace_depth;
   }
   bool trace_offset(uint32_t offset) const { return offset >= kRegTraceBase && mapped(offset); }
-  uint32_t trace_index(uint32_t offset) const { return (offset - kRegTraceBase) / kTraceWords; }
-  uint32_t trace_word(uint32_t offset) const { return (offset - kRegTraceBase) % kTraceWords; }
+  uint32_t trace_index(uint32_t offset) const { return (offset - kRegTraceBase) / kRegTraceStride; }
+  uint32_t trace_word(uint32_t offset) const { return (offset - kRegTraceBase) % kRegTraceStride; }
 
   uint32_t read(const RegInputs& in, const TraceContent& trace) const {
     switch (in.reg_offset) {
       case kRegId:
         return kIdValue;
       case kRegConfig0:
-        return (params_.addr_w & 0xFF) | ((params_.ram_bytes_log2 & 0xFF) << 8) | (params_.trace_depth << 16);
+        return (params_.addr_w & 0xFF) | ((params_.ram_bytes_log2 & 0xFF) << kConfig0RamBytesLsb) |
+               (params_.trace_depth << kConfig0TraceDepthLsb);
       case kRegConfig1:
         return params_.timeout;
       case kRegProtect:
         return (params_.protect_top & kProtectTopMask) | (static_cast<uint32_t>(in.protect_armed) << kProtectArmedBit);
       case kRegFaultStatus:
-        return (fault_ ? kFaultBit : 0) | sticky_;
+        return (fault_ ? kFaultStatusFault : 0) | sticky_;
       case kRegFaultInfo:
-        return fault_ ? (first_code_ | (first_owner_ << 3) | (first_we_ << 4)) : 0;
+        return fault_ ? (first_code_ | (first_owner_ << kFaultInfoOwnerBit) | (first_we_ << kFaultInfoWeLsb)) : 0;
       case kRegFaultAddr:
         return fault_ ? first_addr_ : 0;
       case kRegFaultTime:
@@ -141,7 +107,7 @@ class RegsModel {
       case kRegFaultMask:
         return mask_;
       case kRegTraceCtrl:
-        return (in.trace_frozen ? 1u : 0u) | (in.trace_count << 8);
+        return (in.trace_frozen ? 1u : 0u) | (in.trace_count << kTraceCtrlCountLsb);
       case kRegCycle:
         return in.cycle_count;
       default:
@@ -152,8 +118,8 @@ class RegsModel {
   bool fault() const { return fault_; }
   uint32_t fault_code() const { return fault_ ? first_code_ : 0; }
   uint32_t fault_mask() const { return mask_; }
-  bool rearm(const RegInputs& in) const { return control_write(in) && (in.reg_wdata & kRearmBit); }
-  bool freeze(const RegInputs& in) const { return control_write(in) && (in.reg_wdata & kFreezeBit); }
+  bool rearm(const RegInputs& in) const { return control_write(in) && (in.reg_wdata & kTraceCtrlRearm); }
+  bool freeze(const RegInputs& in) const { return control_write(in) && (in.reg_wdata & kTraceCtrlFreeze); }
 
   // Returns the number of reported events at this edge.
   int step(const RegInputs& in) {
@@ -170,8 +136,8 @@ class RegsModel {
     if (in.reg_valid && in.reg_write) {
       switch (in.reg_offset) {
         case kRegFaultStatus:
-          if (in.reg_wdata & kFaultBit) fault_ = false;
-          sticky_ &= ~(in.reg_wdata & kStickyBits);
+          if (in.reg_wdata & kFaultStatusFault) fault_ = false;
+          sticky_ &= ~(in.reg_wdata & kFaultStatusSticky);
           break;
         case kRegFaultCount:
           count_ = 0;
@@ -180,7 +146,7 @@ class RegsModel {
           max_wait_ = 0;
           break;
         case kRegFaultMask:
-          mask_ = in.reg_wdata & kFaultMaskWritable;
+          mask_ = in.reg_wdata & kFaultMaskBits;
           break;
         default:
           break;
@@ -199,7 +165,7 @@ class RegsModel {
         first_time_ = in.cycle_count;
       }
       sticky_ |= 1u << event->code;
-      if (count_ < kCountMax) ++count_;
+      if (count_ < kFaultCountMax) ++count_;
     }
     if (in.rec_valid && (in.rec_wait & kWaitMask) > max_wait_) max_wait_ = in.rec_wait & kWaitMask;
     return reported;
@@ -241,7 +207,7 @@ class Bench {
  public:
   Bench(VerilatedContext* context, const Params& params, uint32_t seed)
       : top_(new Vkg_regs(context)), params_(params), model_(params), rng_(seed) {
-    trace_.words.resize(params_.trace_depth * kTraceDataWords);
+    trace_.words.resize(params_.trace_depth * kRecWords);
     refill_trace();
     cycle_count_ = random();
   }
@@ -373,9 +339,9 @@ class Bench {
     events(FaultEvent(), event(5));
     read_fault_record();
     // Clear fault: record reads zero again; sticky bits stay until cleared one by one.
-    access(true, kRegFaultStatus, kFaultBit);
+    access(true, kRegFaultStatus, kFaultStatusFault);
     read_fault_record();
-    for (uint32_t bit = 1; bit <= kCodeTimeout; ++bit) {
+    for (uint32_t bit = 1; bit <= kFaultTimeout; ++bit) {
       access(true, kRegFaultStatus, 1u << bit);
       access(false, kRegFaultStatus, 0);
     }
@@ -413,7 +379,7 @@ class Bench {
     access(true, kRegFaultStatus, 0xFFFFFFFF);
     access(true, kRegFaultCount, 0);
     access(true, kRegFaultMask, 0);
-    for (uint32_t code = 1; code <= kCodeTimeout; ++code) events(event(code), event(code));
+    for (uint32_t code = 1; code <= kFaultTimeout; ++code) events(event(code), event(code));
     read_fault_record();
     access(true, kRegFaultMask, kFaultMaskReset);
     // Longest wait: every record counts, faulting or not; smaller ones do not lower it.
@@ -434,15 +400,15 @@ class Bench {
     }
     // Count saturation: two reported events a cycle until well past 65535.
     access(true, kRegFaultCount, 0);
-    for (uint32_t index = 0; index < kCountMax / 2 + 40; ++index) {
-      events(event(1 + random() % kCodeTimeout), event(1 + random() % kCodeTimeout));
+    for (uint32_t index = 0; index < kFaultCountMax / 2 + 40; ++index) {
+      events(event(1 + random() % kFaultTimeout), event(1 + random() % kFaultTimeout));
       if (index % 4096 == 0) access(false, kRegFaultCount, 0);
     }
     read_fault_record();
     access(true, kRegFaultCount, 0x12345678);
     read_fault_record();
     // Reset in the middle of operation, with writes and events in the reset cycle.
-    events(event(kCodeProtocol), event(2));
+    events(event(kFaultProtocol), event(2));
     reset_in.fev_b = event(3);
     reset_in.rec_valid = true;
     reset_in.rec_wait = 99;
@@ -451,7 +417,7 @@ class Bench {
   }
 
   void random_phase(long cycles) {
-    for (long index = 0; index < cycles && mismatches_ < kMaxMismatches; ++index) {
+    for (long index = 0; index < cycles && mismatches_.count() < kMaxMismatches; ++index) {
       if (chance(2)) protect_armed_ = !protect_armed_;
       if (chance(3)) trace_frozen_ = !trace_frozen_;
       if (chance(5)) trace_count_ = random() % (params_.trace_depth + 1);
@@ -479,8 +445,8 @@ class Bench {
       // whether that event is reported under the old or the new mask.
       const bool mask_write = in.reg_valid && in.reg_write && in.reg_offset == kRegFaultMask;
       if (!mask_write) {
-        if (chance(12)) in.fev_a = event(1 + random() % kCodeTimeout);
-        if (chance(8)) in.fev_b = event(1 + random() % kCodeTimeout);
+        if (chance(12)) in.fev_a = event(1 + random() % kFaultTimeout);
+        if (chance(8)) in.fev_b = event(1 + random() % kFaultTimeout);
       }
       in.rec_valid = chance(40);
       in.rec_wait = chance(90) ? random() % 64 : random() & kWaitMask;
@@ -501,18 +467,10 @@ class Bench {
     const long required[] = {coverage_.mapped_reads,   coverage_.decode_errors,  coverage_.writes,
                              coverage_.read_only_writes, coverage_.trace_reads,  coverage_.two_events,
                              coverage_.set_over_clear, coverage_.saturated,      coverage_.resets_in_operation};
-    for (long hits : required) {
-      if (hits == 0) {
-        std::printf("FAIL: a required case was never exercised\n");
-        return 1;
-      }
-    }
-    if (mismatches_ != 0) {
-      std::printf("FAIL: %ld mismatches\n", mismatches_);
-      return 1;
-    }
-    std::printf("PASS\n");
-    return 0;
+    Verdict verdict;
+    for (long hits : required) verdict.require(hits != 0, "a required case was never exercised");
+    verdict.require(mismatches_.count() == 0, std::to_string(mismatches_.count()) + " mismatches");
+    return verdict.finish();
   }
 
  private:
@@ -534,11 +492,9 @@ class Bench {
 
   void check(const char* signal, uint32_t offset, uint64_t expected, uint64_t actual) {
     if (expected == actual) return;
-    ++mismatches_;
-    if (mismatches_ <= kMaxMismatches) {
-      std::printf("cycle %ld: %s (reg_offset 0x%02x) expected 0x%llx actual 0x%llx\n", cycle_, signal, offset,
-                  static_cast<unsigned long long>(expected), static_cast<unsigned long long>(actual));
-    }
+    char context[32];
+    std::snprintf(context, sizeof context, " (reg_offset 0x%02x)", offset);
+    mismatches_.report(cycle_, signal, expected, actual, context);
   }
 
   // Every output, every cycle; the access outputs while reg_valid is high.
@@ -582,9 +538,9 @@ class Bench {
     const bool reported_b = in.fev_b.valid && ((model_.fault_mask() >> in.fev_b.code) & 1);
     if (reported_a && reported_b) ++coverage_.two_events;
     if ((reported_a || reported_b) && in.reg_valid && in.reg_write && offset == kRegFaultStatus &&
-        (in.reg_wdata & kFaultBit) && model_.fault())
+        (in.reg_wdata & kFaultStatusFault) && model_.fault())
       ++coverage_.set_over_clear;
-    if (model_.count() == kCountMax && (reported_a || reported_b)) ++coverage_.saturated;
+    if (model_.count() == kFaultCountMax && (reported_a || reported_b)) ++coverage_.saturated;
   }
 
   std::unique_ptr<Vkg_regs> top_;
@@ -594,7 +550,7 @@ class Bench {
   TraceContent trace_;
   bool checking_ = false;
   long cycle_ = 0;
-  long mismatches_ = 0;
+  MismatchLog mismatches_{"cycle", kMaxMismatches};
   Coverage coverage_;
   bool protect_armed_ = false;
   bool trace_frozen_ = false;

@@ -6,6 +6,7 @@
 #include <memory>
 #include <random>
 
+#include "../tb_unit.h"
 #include "Vkg_req_check.h"
 #include "verilated.h"
 
@@ -21,6 +22,8 @@
 
 namespace {
 
+using namespace tb_unit;
+
 constexpr int kAddrW = TB_ADDR_W;
 constexpr int kRamWordsW = TB_RAM_BYTES_LOG2 - 2;
 constexpr uint32_t kProtectTop = TB_PROTECT_TOP;
@@ -28,22 +31,14 @@ constexpr uint32_t kAddrMask = (1u << kAddrW) - 1u;
 constexpr uint32_t kWordMask = (1u << kRamWordsW) - 1u;
 constexpr int kWindowLsb = kAddrW - 3;
 
-// Check fault codes, numbered as in the specification's check fault table.
-constexpr uint32_t kCodeNone = 0;
-constexpr uint32_t kCodeProtocol = 1;
-constexpr uint32_t kCodeIllegalBe = 2;
-constexpr uint32_t kCodeAlias = 3;
-constexpr uint32_t kCodeProtected = 4;
-
 uint32_t classify_code(uint32_t addr, uint32_t we, bool armed) {
-  const bool legal = we == 0x0 || we == 0x1 || we == 0x2 || we == 0x4 || we == 0x8 ||
-                     we == 0x3 || we == 0xC || we == 0xF;
-  const bool in_ram = ((addr >> kWindowLsb) & 0x7u) == 0;
+  const bool legal = legal_enables(we);
+  const bool in_ram = ((addr >> kWindowLsb) & 0x7u) == kWindowRam;
   const uint32_t alias_field = (addr >> kRamWordsW) & ((1u << (kWindowLsb - kRamWordsW)) - 1u);
-  if (!legal) return kCodeIllegalBe;
-  if (in_ram && alias_field != 0) return kCodeAlias;
-  if (in_ram && we != 0 && armed && (addr & kWordMask) < kProtectTop) return kCodeProtected;
-  return kCodeNone;
+  if (!legal) return kFaultIllegalBe;
+  if (in_ram && alias_field != 0) return kFaultAlias;
+  if (in_ram && we != 0 && armed && (addr & kWordMask) < kProtectTop) return kFaultProtected;
+  return kFaultNone;
 }
 
 struct Inputs {
@@ -81,11 +76,11 @@ struct CheckModel {
     if (continuation) {
       out.code = held_code;
     } else if (hold_break || drop_pending) {
-      out.code = kCodeProtocol;
+      out.code = kFaultProtocol;
     } else {
       out.code = classify_code(in.addr, in.we, in.armed);
     }
-    out.we = out.code == kCodeNone ? in.we : 0;
+    out.we = out.code == kFaultNone ? in.we : 0;
     return out;
   }
 
@@ -133,7 +128,7 @@ class Bench {
       compare(actual, other_grant, true, " (core_grant toggled in-cycle)");
       if (expected.first) ++firsts_;
       if (expected.hold_break) ++hold_breaks_;
-      if (expected.valid && expected.code == kCodeProtocol) ++protocol_codes_;
+      if (expected.valid && expected.code == kFaultProtocol) ++protocol_codes_;
     }
     model_.edge(in);
     if (in.rst) checking_ = true;
@@ -151,7 +146,7 @@ class Bench {
     report(what, expected, actual, " (directed)");
   }
 
-  long errors() const { return errors_; }
+  long errors() const { return mismatches_.count(); }
   long cycles() const { return cycle_; }
   long firsts() const { return firsts_; }
   long hold_breaks() const { return hold_breaks_; }
@@ -189,15 +184,11 @@ class Bench {
   }
 
   void check(const char* signal, uint32_t expected, uint32_t actual, const char* note) {
-    if (expected != actual) report(signal, expected, actual, note);
+    mismatches_.check(cycle_, signal, expected, actual, note);
   }
 
   void report(const char* signal, uint32_t expected, uint32_t actual, const char* note) {
-    if (errors_ < 20) {
-      std::fprintf(stderr, "MISMATCH cycle %ld signal %s expected 0x%x actual 0x%x%s\n", cycle_,
-                   signal, expected, actual, note);
-    }
-    ++errors_;
+    mismatches_.report(cycle_, signal, expected, actual, note);
   }
 
   std::unique_ptr<Vkg_req_check> dut_;
@@ -205,7 +196,7 @@ class Bench {
   Outputs last_{};
   bool checking_ = false;
   long cycle_ = 0;
-  long errors_ = 0;
+  MismatchLog mismatches_{"cycle", 20};
   long firsts_ = 0;
   long hold_breaks_ = 0;
   long protocol_codes_ = 0;
@@ -248,7 +239,7 @@ void directed(Bench& bench) {
   bench.expect("creq_first on a continuation", 0, bench.last().first);
   bench.expect("creq_hold_break on a continuation", 0, bench.last().hold_break);
   bench.cycle(request(ram_word, 0xF, true));
-  bench.expect("creq_code on a granted continuation", kCodeNone, bench.last().code);
+  bench.expect("creq_code on a granted continuation", kFaultNone, bench.last().code);
   // Back-to-back granted requests are each a first cycle.
   bench.cycle(request(other_word, 0x0, true));
   bench.expect("creq_first after a grant", 1, bench.last().first);
@@ -259,16 +250,16 @@ void directed(Bench& bench) {
   bench.cycle(request(ram_word, 0x3, false));
   bench.cycle(request(other_word, 0x3, true));
   bench.expect("creq_hold_break on an address change", 1, bench.last().hold_break);
-  bench.expect("creq_code after an address change", kCodeProtocol, bench.last().code);
+  bench.expect("creq_code after an address change", kFaultProtocol, bench.last().code);
   bench.expect("creq_we after an address change", 0, bench.last().we);
   bench.expect("creq_first after an address change", 1, bench.last().first);
 
   // Hold break by enables, itself paused: the PROTOCOL code is held for its pause.
   bench.cycle(request(ram_word, 0x1, false));
   bench.cycle(request(ram_word, 0x8, false));
-  bench.expect("creq_code after an enable change", kCodeProtocol, bench.last().code);
+  bench.expect("creq_code after an enable change", kFaultProtocol, bench.last().code);
   bench.cycle(request(ram_word, 0x8, true));
-  bench.expect("creq_code held after a hold break", kCodeProtocol, bench.last().code);
+  bench.expect("creq_code held after a hold break", kFaultProtocol, bench.last().code);
   bench.expect("creq_hold_break on its continuation", 0, bench.last().hold_break);
 
   // Write data is not part of the hold rule.
@@ -286,14 +277,14 @@ void directed(Bench& bench) {
   bench.cycle(idle());
   bench.expect("creq_hold_break after a drop", 0, bench.last().hold_break);
   bench.cycle(request(other_word, 0xC, true));
-  bench.expect("creq_code charged after a drop", kCodeProtocol, bench.last().code);
+  bench.expect("creq_code charged after a drop", kFaultProtocol, bench.last().code);
   bench.expect("creq_we charged after a drop", 0, bench.last().we);
   bench.cycle(request(other_word, 0xC, true));
-  bench.expect("creq_code once the drop is charged", kCodeNone, bench.last().code);
+  bench.expect("creq_code once the drop is charged", kFaultNone, bench.last().code);
 
   // Zero latency: an illegal write is suppressed in its own first cycle.
   bench.cycle(request(ram_word, 0x6, true));
-  bench.expect("creq_code for 0110", kCodeIllegalBe, bench.last().code);
+  bench.expect("creq_code for 0110", kFaultIllegalBe, bench.last().code);
   bench.expect("creq_we for 0110", 0, bench.last().we);
   bench.cycle(request(ram_word, 0x3, true));
   bench.expect("creq_we for 0011", 0x3, bench.last().we);
@@ -301,30 +292,30 @@ void directed(Bench& bench) {
   // An aliased read keeps its ALIAS code through its pause.
   const uint32_t aliased = (1u << kRamWordsW) | ram_word;
   bench.cycle(request(aliased, 0x0, false));
-  bench.expect("creq_code for an aliased read", kCodeAlias, bench.last().code);
+  bench.expect("creq_code for an aliased read", kFaultAlias, bench.last().code);
   bench.cycle(request(aliased, 0x0, true));
-  bench.expect("creq_code for a paused aliased read", kCodeAlias, bench.last().code);
+  bench.expect("creq_code for a paused aliased read", kFaultAlias, bench.last().code);
 
   if (kProtectTop != 0) {
     // Protection arming mid-pause does not change the paused request's code.
     const uint32_t protected_word = 0;
     bench.cycle(request(protected_word, 0xF, false, false));
-    bench.expect("creq_code before arming", kCodeNone, bench.last().code);
+    bench.expect("creq_code before arming", kFaultNone, bench.last().code);
     bench.cycle(request(protected_word, 0xF, false, true));
-    bench.expect("creq_code when armed mid-pause", kCodeNone, bench.last().code);
+    bench.expect("creq_code when armed mid-pause", kFaultNone, bench.last().code);
     bench.expect("creq_we when armed mid-pause", 0xF, bench.last().we);
     bench.cycle(request(protected_word, 0xF, true, true));
     bench.expect("creq_we granted after arming", 0xF, bench.last().we);
     bench.cycle(request(protected_word, 0xF, true, true));
-    bench.expect("creq_code for the next armed write", kCodeProtected, bench.last().code);
+    bench.expect("creq_code for the next armed write", kFaultProtected, bench.last().code);
     bench.expect("creq_we for the next armed write", 0, bench.last().we);
     // A protected write paused keeps PROTECTED even if the armed input falls.
     bench.cycle(request(protected_word, 0x1, false, true));
     bench.cycle(request(protected_word, 0x1, true, false));
-    bench.expect("creq_code held PROTECTED", kCodeProtected, bench.last().code);
+    bench.expect("creq_code held PROTECTED", kFaultProtected, bench.last().code);
     // A protected read is not a fault.
     bench.cycle(request(protected_word, 0x0, true, true));
-    bench.expect("creq_code for an armed read", kCodeNone, bench.last().code);
+    bench.expect("creq_code for an armed read", kFaultNone, bench.last().code);
   }
 
   // Reset in a pause and with a drop pending: the next request starts clean.
@@ -332,12 +323,12 @@ void directed(Bench& bench) {
   reset(bench, 1);
   bench.cycle(request(other_word, 0xF, true));
   bench.expect("creq_hold_break after reset in a pause", 0, bench.last().hold_break);
-  bench.expect("creq_code after reset in a pause", kCodeNone, bench.last().code);
+  bench.expect("creq_code after reset in a pause", kFaultNone, bench.last().code);
   bench.cycle(request(ram_word, 0xF, false));
   bench.cycle(idle());
   reset(bench, 2);
   bench.cycle(request(other_word, 0xF, true));
-  bench.expect("creq_code after reset with a drop pending", kCodeNone, bench.last().code);
+  bench.expect("creq_code after reset with a drop pending", kFaultNone, bench.last().code);
 }
 
 // Random core traffic: a core that mostly keeps its hold rule, memory with varying wait.
@@ -393,10 +384,12 @@ int main(int argc, char** argv) {
                  bench.hold_breaks(), bench.protocol_codes(), bench.firsts());
     ++coverage_holes;
   }
-  const bool failed = bench.errors() != 0 || coverage_holes != 0 || context->gotError();
-  std::printf("kg_req_check (ADDR_W %d, RAM_BYTES_LOG2 %d, PROTECT_TOP %u): %ld cycles, %ld hold "
-              "breaks, %ld mismatches: %s\n",
-              kAddrW, TB_RAM_BYTES_LOG2, kProtectTop, bench.cycles(), bench.hold_breaks(),
-              bench.errors(), failed ? "FAIL" : "PASS");
-  return failed ? 1 : 0;
+  Verdict verdict;
+  verdict.require(bench.errors() == 0, "mismatches");
+  verdict.require(coverage_holes == 0, "coverage holes");
+  verdict.require(!context->gotError(), "simulation error");
+  return verdict.finish_line(
+      "kg_req_check (ADDR_W %d, RAM_BYTES_LOG2 %d, PROTECT_TOP %u): %ld cycles, %ld hold breaks, "
+      "%ld mismatches",
+      kAddrW, TB_RAM_BYTES_LOG2, kProtectTop, bench.cycles(), bench.hold_breaks(), bench.errors());
 }

@@ -7,6 +7,7 @@
 #include <random>
 #include <vector>
 
+#include "../tb_unit.h"
 #include "Vkg_req_classify.h"
 #include "verilated.h"
 
@@ -23,6 +24,8 @@
 
 namespace {
 
+using namespace tb_unit;
+
 constexpr int kAddrW = TB_ADDR_W;
 constexpr int kRamWordsW = TB_RAM_BYTES_LOG2 - 2;
 constexpr uint32_t kProtectTop = TB_PROTECT_TOP;
@@ -30,30 +33,12 @@ constexpr uint32_t kAddrMask = (1u << kAddrW) - 1u;
 constexpr uint32_t kWordMask = (1u << kRamWordsW) - 1u;
 constexpr int kWindowLsb = kAddrW - 3;
 
-// Check fault codes, numbered as in the specification's check fault table.
-constexpr uint32_t kCodeNone = 0;
-constexpr uint32_t kCodeIllegalBe = 2;
-constexpr uint32_t kCodeAlias = 3;
-constexpr uint32_t kCodeProtected = 4;
-
-constexpr uint32_t kWindowRam = 0;
-constexpr uint32_t kWindowRegs = 7;
-
 struct Expected {
   uint32_t in_ram;
   uint32_t in_regs;
   uint32_t code;
   uint32_t we_safe;
 };
-
-bool legal_enables(uint32_t we) {
-  switch (we) {
-    case 0x0: case 0x1: case 0x2: case 0x4: case 0x8: case 0x3: case 0xC: case 0xF:
-      return true;
-    default:
-      return false;
-  }
-}
 
 Expected classify_model(uint32_t addr, uint32_t we, bool armed) {
   const uint32_t window = (addr >> kWindowLsb) & 0x7u;
@@ -66,15 +51,15 @@ Expected classify_model(uint32_t addr, uint32_t we, bool armed) {
   exp.in_ram = in_ram;
   exp.in_regs = window == kWindowRegs;
   if (!legal_enables(we)) {
-    exp.code = kCodeIllegalBe;
+    exp.code = kFaultIllegalBe;
   } else if (alias) {
-    exp.code = kCodeAlias;
+    exp.code = kFaultAlias;
   } else if (protected_hit) {
-    exp.code = kCodeProtected;
+    exp.code = kFaultProtected;
   } else {
-    exp.code = kCodeNone;
+    exp.code = kFaultNone;
   }
-  exp.we_safe = exp.code == kCodeNone ? we : 0;
+  exp.we_safe = exp.code == kFaultNone ? we : 0;
   return exp;
 }
 
@@ -97,7 +82,7 @@ class Bench {
     ++vectors_;
   }
 
-  long errors() const { return errors_; }
+  long errors() const { return mismatches_.count(); }
   long vectors() const { return vectors_; }
   long code_seen(uint32_t code) const { return code_seen_[code]; }
 
@@ -105,17 +90,14 @@ class Bench {
   void check(const char* signal, uint32_t expected, uint32_t actual, uint32_t addr, uint32_t we,
              bool armed) {
     if (expected == actual) return;
-    if (errors_ < 20) {
-      std::fprintf(stderr,
-                   "MISMATCH vector %ld signal %s expected 0x%x actual 0x%x "
-                   "(addr 0x%08x we 0x%x protect_armed %d)\n",
-                   vectors_, signal, expected, actual, addr & kAddrMask, we, armed ? 1 : 0);
-    }
-    ++errors_;
+    char context[64];
+    std::snprintf(context, sizeof context, " (addr 0x%08x we 0x%x protect_armed %d)",
+                  addr & kAddrMask, we, armed ? 1 : 0);
+    mismatches_.report(vectors_, signal, expected, actual, context);
   }
 
   std::unique_ptr<Vkg_req_classify> dut_;
-  long errors_ = 0;
+  MismatchLog mismatches_{"vector", 20};
   long vectors_ = 0;
   long code_seen_[8] = {};
 };
@@ -175,22 +157,24 @@ int main(int argc, char** argv) {
 
   // A test that never saw a code cannot claim to check it.
   long coverage_holes = 0;
-  const uint32_t required[] = {kCodeNone, kCodeIllegalBe, kCodeAlias};
+  const uint32_t required[] = {kFaultNone, kFaultIllegalBe, kFaultAlias};
   for (uint32_t code : required) {
     if (bench.code_seen(code) == 0) {
       std::fprintf(stderr, "COVERAGE code %u never expected\n", code);
       ++coverage_holes;
     }
   }
-  if (kProtectTop != 0 && bench.code_seen(kCodeProtected) == 0) {
+  if (kProtectTop != 0 && bench.code_seen(kFaultProtected) == 0) {
     std::fprintf(stderr, "COVERAGE code PROTECTED never expected\n");
     ++coverage_holes;
   }
 
-  const bool failed = bench.errors() != 0 || coverage_holes != 0 || context->gotError();
-  std::printf("kg_req_classify (ADDR_W %d, RAM_BYTES_LOG2 %d, PROTECT_TOP %u): %ld directed + %ld "
-              "random vectors, %ld mismatches: %s\n",
-              kAddrW, TB_RAM_BYTES_LOG2, kProtectTop, directed, bench.vectors() - directed,
-              bench.errors(), failed ? "FAIL" : "PASS");
-  return failed ? 1 : 0;
+  Verdict verdict;
+  verdict.require(bench.errors() == 0, "mismatches");
+  verdict.require(coverage_holes == 0, "coverage holes");
+  verdict.require(!context->gotError(), "simulation error");
+  return verdict.finish_line(
+      "kg_req_classify (ADDR_W %d, RAM_BYTES_LOG2 %d, PROTECT_TOP %u): %ld directed + %ld random "
+      "vectors, %ld mismatches",
+      kAddrW, TB_RAM_BYTES_LOG2, kProtectTop, directed, bench.vectors() - directed, bench.errors());
 }

@@ -6,10 +6,13 @@
 #include <memory>
 #include <random>
 
+#include "../tb_unit.h"
 #include "Vkg_sync2.h"
 #include "verilated.h"
 
 namespace {
+
+using namespace tb_unit;
 
 struct SyncModel {
   bool first_stage = false;
@@ -53,27 +56,23 @@ class Bench {
     if (expected != actual) report(what, expected, actual, " (directed)");
   }
 
-  long errors() const { return errors_; }
+  long errors() const { return mismatches_.count(); }
   long cycles() const { return cycle_; }
   long highs() const { return highs_; }
 
  private:
   void check(const char* signal, uint32_t expected, uint32_t actual, const char* note) {
-    if (expected != actual) report(signal, expected, actual, note);
+    mismatches_.check(cycle_, signal, expected, actual, note);
   }
   void report(const char* signal, uint32_t expected, uint32_t actual, const char* note) {
-    if (errors_ < 20) {
-      std::fprintf(stderr, "MISMATCH cycle %ld signal %s expected 0x%x actual 0x%x%s\n", cycle_,
-                   signal, expected, actual, note);
-    }
-    ++errors_;
+    mismatches_.report(cycle_, signal, expected, actual, note);
   }
 
   std::unique_ptr<Vkg_sync2> dut_;
   SyncModel model_;
   bool checking_ = false;
   long cycle_ = 0;
-  long errors_ = 0;
+  MismatchLog mismatches_{"cycle", 20};
   long highs_ = 0;
 };
 
@@ -110,8 +109,9 @@ int main(int argc, char** argv) {
     bench.cycle(rng() % 500 == 0, async_in);
   }
 
-  const bool failed = bench.errors() != 0 || bench.highs() < 100 || context->gotError();
-  std::printf("kg_sync2: %ld cycles, %ld mismatches: %s\n", bench.cycles(), bench.errors(),
-              failed ? "FAIL" : "PASS");
-  return failed ? 1 : 0;
+  Verdict verdict;
+  verdict.require(bench.errors() == 0, "mismatches");
+  verdict.require(bench.highs() >= 100, "too few high outputs");
+  verdict.require(!context->gotError(), "simulation error");
+  return verdict.finish_line("kg_sync2: %ld cycles, %ld mismatches", bench.cycles(), bench.errors());
 }

@@ -10,29 +10,22 @@
 #include <random>
 #include <string>
 
+#include "../tb_unit.h"
 #include "Vkg_trace.h"
 #include "verilated.h"
 
 namespace {
 
-// Transaction record layout, from the specification's record table.
-constexpr int kRecordWords = 3;
-constexpr int kCodeWord = 2;
-constexpr int kCodeShift = 4;  // record bits 70:68 are word 2 bits 6:4
-constexpr uint32_t kCodeMask = 0x7;
-constexpr uint32_t kCodeTimeout = 5;
-constexpr uint32_t kUnmaskedReset = 0x3E;
+using namespace tb_unit;
+
+// The record's code field, as a word and a shift within it.
+constexpr int kCodeWord = kRecCodeLsb / 32;
+constexpr int kCodeShift = kRecCodeLsb % 32;
+constexpr uint32_t kCodeMask = (1u << kRecCodeW) - 1u;
 constexpr int kMaxMismatches = 10;
 
-// Fault event layout, from the specification's fault event table.
-constexpr int kFevAddrLsb = 4;
-constexpr int kFevOwnerBit = 34;
-constexpr int kFevCodeLsb = 35;
-constexpr int kFevValidBit = 38;
-constexpr uint32_t kFevAddrMask = 0x3FFFFFFF;
-
 struct Record {
-  uint32_t word[kRecordWords];
+  uint32_t word[kRecWords];
 };
 
 uint32_t record_code(const Record& record) {
@@ -49,7 +42,8 @@ struct FaultEvent {
   uint64_t bits() const {
     if (!valid) return 0;
     return (1ull << kFevValidBit) | (static_cast<uint64_t>(code & kCodeMask) << kFevCodeLsb) |
-           (1ull << kFevOwnerBit) | (static_cast<uint64_t>(addr & kFevAddrMask) << kFevAddrLsb) | (we & 0xF);
+           (static_cast<uint64_t>(kOwnerDbg) << kFevOwnerBit) |
+           (static_cast<uint64_t>(addr & kFevAddrMask) << kFevAddrLsb) | (we & 0xF);
   }
 };
 
@@ -58,7 +52,7 @@ struct TraceInputs {
   bool rec_valid = false;
   Record rec = {{0, 0, 0}};
   FaultEvent fev_b;
-  uint8_t fault_mask = kUnmaskedReset;
+  uint8_t fault_mask = kFaultMaskReset;
   bool rearm = false;
   bool freeze = false;
   uint32_t rd_index = 0;
@@ -75,7 +69,7 @@ class TraceModel {
   bool full() const { return static_cast<int>(entries_.size()) == depth_; }
 
   uint32_t read(uint32_t index, uint32_t word) const {
-    if (index >= entries_.size() || word >= kRecordWords) return 0;
+    if (index >= entries_.size() || word >= kRecWords) return 0;
     return entries_[index].word[word];
   }
 
@@ -146,7 +140,7 @@ class Bench {
 
   Record make_record(uint32_t code) {
     Record record;
-    for (int word = 0; word < kRecordWords; ++word) record.word[word] = random();
+    for (int word = 0; word < kRecWords; ++word) record.word[word] = random();
     record.word[kCodeWord] &= ~(kCodeMask << kCodeShift);
     record.word[kCodeWord] |= code << kCodeShift;
     return record;
@@ -197,12 +191,12 @@ class Bench {
     for (int index = 0; index < cycles; ++index) cycle(idle(), sweep);
   }
 
+  // The model against the directed plan: expected is the plan, actual the model's state.
   void expect_state(const char* what, bool frozen, uint32_t count) {
-    if (model_.frozen() != frozen || model_.count() != count) {
-      std::printf("cycle %ld: directed step '%s' model state frozen=%d count=%u, planned frozen=%d count=%u\n",
-                  cycle_, what, model_.frozen(), model_.count(), frozen, count);
-      ++mismatches_;
-    }
+    if (model_.frozen() == frozen && model_.count() == count) return;
+    const std::string context = " (directed step '" + std::string(what) + "', model state)";
+    mismatches_.check(cycle_, "frozen", frozen, model_.frozen(), context.c_str());
+    mismatches_.check(cycle_, "count", count, model_.count(), context.c_str());
   }
 
   void directed() {
@@ -217,17 +211,17 @@ class Bench {
     expect_state("wrap-around", false, depth);
     idle_cycles(1, true);
     // Masked fault codes never freeze; a code of zero never freezes, even with mask bit 0.
-    for (uint32_t code = 1; code <= kCodeTimeout; ++code) {
-      mask_ = static_cast<uint8_t>(kUnmaskedReset & ~(1u << code));
+    for (uint32_t code = 1; code <= kFaultTimeout; ++code) {
+      mask_ = static_cast<uint8_t>(kFaultMaskReset & ~(1u << code));
       record(code, true);
     }
     mask_ = 0xFF;
     record(0, true);
     mask_ = 0;
-    for (uint32_t code = 1; code <= kCodeTimeout; ++code) record(code, false);
+    for (uint32_t code = 1; code <= kFaultTimeout; ++code) record(code, false);
     expect_state("masked codes", false, depth);
     // First enabled fault freezes with the faulting record as newest entry.
-    mask_ = kUnmaskedReset;
+    mask_ = kFaultMaskReset;
     record(0, false);
     record(2, true);
     expect_state("freeze on fault", true, depth);
@@ -295,7 +289,7 @@ class Bench {
     expect_state("fev_b with re-arm", false, 0);
     refused.rearm = false;
     // Masked code: no freeze, the record of that cycle is written.
-    mask_ = static_cast<uint8_t>(kUnmaskedReset & ~(1u << 2));
+    mask_ = static_cast<uint8_t>(kFaultMaskReset & ~(1u << 2));
     refused = idle();
     refused.fev_b = make_fev(2);
     refused.rec_valid = true;
@@ -306,14 +300,14 @@ class Bench {
     expect_state("fev_b masked", false, 1);
     // Reported with a record in the same cycle: the record is written, then the freeze; a
     // record whose own code is masked is still written as the newest entry.
-    mask_ = static_cast<uint8_t>(kUnmaskedReset & ~(1u << 2));
+    mask_ = static_cast<uint8_t>(kFaultMaskReset & ~(1u << 2));
     refused = idle();
     refused.fev_b = make_fev(4);
     refused.rec_valid = true;
     refused.rec = make_record(2);
     cycle(refused, true);
     expect_state("fev_b with a record", true, depth < 2 ? depth : 2);
-    mask_ = kUnmaskedReset;
+    mask_ = kFaultMaskReset;
     cycle(rearm, true);
     // On a full trace with a record: the oldest entry goes, the record is newest, frozen.
     for (uint32_t index = 0; index < depth; ++index) record(0, false);
@@ -338,12 +332,12 @@ class Bench {
   }
 
   void random_phase(long cycles) {
-    for (long index = 0; index < cycles && mismatches_ < kMaxMismatches; ++index) {
+    for (long index = 0; index < cycles && mismatches_.count() < kMaxMismatches; ++index) {
       if (index % 97 == 0) mask_ = static_cast<uint8_t>(random());
       TraceInputs in = idle();
       in.rec_valid = chance(60);
-      in.rec = make_record(chance(85) ? 0 : 1 + random() % kCodeTimeout);
-      if (chance(4)) in.fev_b = make_fev(1 + random() % kCodeTimeout);
+      in.rec = make_record(chance(85) ? 0 : 1 + random() % kFaultTimeout);
+      if (chance(4)) in.fev_b = make_fev(1 + random() % kFaultTimeout);
       in.rearm = chance(model_.frozen() ? 8 : 2);
       in.freeze = chance(1);
       in.rst = chance(1) && chance(40);
@@ -373,18 +367,10 @@ class Bench {
                              coverage_.fev_masked,
                              coverage_.fev_with_rearm,
                              coverage_.fev_while_frozen};
-    for (long hits : required) {
-      if (hits == 0) {
-        std::printf("FAIL: a required case was never exercised\n");
-        return 1;
-      }
-    }
-    if (mismatches_ != 0) {
-      std::printf("FAIL: %ld mismatches\n", mismatches_);
-      return 1;
-    }
-    std::printf("PASS\n");
-    return 0;
+    Verdict verdict;
+    for (long hits : required) verdict.require(hits != 0, "a required case was never exercised");
+    verdict.require(mismatches_.count() == 0, std::to_string(mismatches_.count()) + " mismatches");
+    return verdict.finish();
   }
 
  private:
@@ -392,7 +378,7 @@ class Bench {
     top_->rst = in.rst;
     top_->rec_valid = in.rec_valid;
     top_->fev_b = in.fev_b.bits();
-    for (int word = 0; word < kRecordWords; ++word) top_->rec_data[word] = in.rec.word[word];
+    for (int word = 0; word < kRecWords; ++word) top_->rec_data[word] = in.rec.word[word];
     top_->fault_mask = in.fault_mask;
     top_->rearm = in.rearm;
     top_->freeze = in.freeze;
@@ -402,11 +388,9 @@ class Bench {
 
   void check(const char* signal, uint64_t expected, uint64_t actual, uint32_t index, uint32_t word) {
     if (expected == actual) return;
-    ++mismatches_;
-    if (mismatches_ <= kMaxMismatches) {
-      std::printf("cycle %ld: %s (rd_index %u, rd_word %u) expected 0x%llx actual 0x%llx\n", cycle_, signal, index,
-                  word, static_cast<unsigned long long>(expected), static_cast<unsigned long long>(actual));
-    }
+    char context[48];
+    std::snprintf(context, sizeof context, " (rd_index %u, rd_word %u)", index, word);
+    mismatches_.report(cycle_, signal, expected, actual, context);
   }
 
   void compare(uint32_t index, uint32_t word) {
@@ -468,10 +452,10 @@ class Bench {
   TraceModel model_;
   int depth_;
   std::mt19937 rng_;
-  uint8_t mask_ = kUnmaskedReset;
+  uint8_t mask_ = kFaultMaskReset;
   bool checking_ = false;
   long cycle_ = 0;
-  long mismatches_ = 0;
+  MismatchLog mismatches_{"cycle", kMaxMismatches};
   Coverage coverage_;
 };
 

@@ -8,6 +8,7 @@
 #include <memory>
 #include <random>
 
+#include "../tb_unit.h"
 #include "Vkg_watchdog.h"
 #include "verilated.h"
 
@@ -17,8 +18,9 @@
 
 namespace {
 
+using namespace tb_unit;
+
 constexpr uint32_t kTimeout = TB_TIMEOUT;
-constexpr uint32_t kWaitMax = 511;
 
 struct WatchdogModel {
   uint32_t count = 0;
@@ -78,28 +80,24 @@ class Bench {
 
   // wait_count as shown in the last cycle run.
   uint32_t dut_count() const { return count_seen_; }
-  long errors() const { return errors_; }
+  long errors() const { return mismatches_.count(); }
   long cycles() const { return cycle_; }
   long aborts() const { return aborts_; }
   uint32_t max_count() const { return max_count_; }
 
  private:
   void check(const char* signal, uint32_t expected, uint32_t actual, const char* note) {
-    if (expected != actual) report(signal, expected, actual, note);
+    mismatches_.check(cycle_, signal, expected, actual, note);
   }
   void report(const char* signal, uint32_t expected, uint32_t actual, const char* note) {
-    if (errors_ < 20) {
-      std::fprintf(stderr, "MISMATCH cycle %ld signal %s expected 0x%x actual 0x%x%s\n", cycle_,
-                   signal, expected, actual, note);
-    }
-    ++errors_;
+    mismatches_.report(cycle_, signal, expected, actual, note);
   }
 
   std::unique_ptr<Vkg_watchdog> dut_;
   WatchdogModel model_;
   bool checking_ = false;
   long cycle_ = 0;
-  long errors_ = 0;
+  MismatchLog mismatches_{"cycle", 20};
   long aborts_ = 0;
   uint32_t max_count_ = 0;
   uint32_t count_seen_ = 0;
@@ -180,10 +178,11 @@ int main(int argc, char** argv) {
                  bench.max_count());
     ++coverage_holes;
   }
-  const bool failed = bench.errors() != 0 || coverage_holes != 0 || context->gotError();
-  std::printf("kg_watchdog (TIMEOUT %u): %ld cycles, %ld aborts, largest count %u, %ld "
-              "mismatches: %s\n",
-              kTimeout, bench.cycles(), bench.aborts(), bench.max_count(), bench.errors(),
-              failed ? "FAIL" : "PASS");
-  return failed ? 1 : 0;
+  Verdict verdict;
+  verdict.require(bench.errors() == 0, "mismatches");
+  verdict.require(coverage_holes == 0, "coverage holes");
+  verdict.require(!context->gotError(), "simulation error");
+  return verdict.finish_line(
+      "kg_watchdog (TIMEOUT %u): %ld cycles, %ld aborts, largest count %u, %ld mismatches",
+      kTimeout, bench.cycles(), bench.aborts(), bench.max_count(), bench.errors());
 }
