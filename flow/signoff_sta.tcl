@@ -54,7 +54,9 @@ foreach corner {slow fast} {
     }
   }
   # Core path: input delay plus output delay leave the specification's 8 ns.
-  set core_paths [find_timing_paths -from [all_inputs] -to [all_outputs] -path_delay max -corner $corner]
+  # From the data inputs only: the clock input starts no core path.
+  set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
+  set core_paths [find_timing_paths -from $data_inputs -to [all_outputs] -path_delay max -corner $corner]
   if {[llength $core_paths] == 0} {
     figure "core path found $corner" 0 1 0
   } else {

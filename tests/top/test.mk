@@ -4,7 +4,8 @@
 TOP_PROTECT_TOP := 64
 TOP_SMALL_PARAMS := ADDR_W=16 RAM_BYTES_LOG2=10 TIMEOUT=17 TRACE_DEPTH=4 PROTECT_TOP=32
 TOP_CPP := $(wildcard tests/top/*.cpp) tests/model/kg_model.cpp
-TOP_DEPS := $(TOP_CPP) $(wildcard tests/top/*.h) tests/model/kg_model.h $(RTL_SRCS) $(SVA_SRCS) rtl/kg_defs.vh
+TOP_DEPS := $(TOP_CPP) $(wildcard tests/top/*.h) tests/model/kg_model.h $(RTL_SRCS) $(SVA_SRCS) rtl/kg_defs.vh \
+	rtl/sva/kg_sva_rules.svh
 TOP_CFLAGS := -CFLAGS -I$(CURDIR)/tests/model -CFLAGS -DHARNESS_CASES_DIR=\\\"$(CURDIR)/tests/cases\\\"
 # Random initial state of every flop, on a seed per run.
 TOP_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+5
@@ -39,6 +40,7 @@ $(BUILD)/top_model/Vtop: $(TOP_CPP) $(wildcard tests/top/*.h) tests/model/kg_mod
 define TOP_RUN
 	@bin=$(1); dir=$$(dirname $$bin); \
 	tests=$$($$bin --list | grep -vxF -f <(printf '%s\n' $(2) _none_)); \
+	[ -n "$$tests" ] || { echo "FAIL $$bin lists no tests"; exit 1; }; \
 	printf '%s\n' $$tests | xargs -P $(JOBS) -I{} sh -c \
 		'if '"$$bin"' {} $(TOP_RUN_ARGS) > '"$$dir"'/{}.log 2>&1; then grep -E "^(FIGURE|PASS)" '"$$dir"'/{}.log; \
 		else echo "FAIL {} (log: '"$$dir"'/{}.log)"; tail -n 20 '"$$dir"'/{}.log; exit 1; fi'
