@@ -2,17 +2,18 @@
 
 Each line: what is missing, unmet or weak, and why.
 
-- `make pnr` has not passed in one call on the current RTL. A layout of the RTL before the last two changes (bring-up grant low in reset, trace freeze on a refused bring-up fault) gave: router DRC 0, unrouted nets 0, setup slack +0.987 ns slow / +5.906 ns fast, hold slack +0.861 ns slow / +0.282 ns fast, core path 7.013 ns slow against its 8 ns, 7,219 cells, 3,390 flops; its netlist passed the gate-level harness test and the start-from-X test, run as separate targets.
 - The gate-level harness test builds the netlist with Verilator's inlining off (`-fno-inline`): with inlining, Verilator 5.052 simulates the kit's flop primitives as blocking updates in one clocked block and neighbouring flops race; the workaround rests on tests, not on a documented Verilator guarantee.
 - The constraints set no output load, input transition or clock uncertainty, so the core-path figure of `make pnr` is without external load; one extracted-parasitics file serves both corners; KLayout DRC and LVS are not run.
 - The arbiter's rule that lets the core go first after a bring-up cycle cannot act at the top level (one bring-up access outstanding never presents two cycles in a row); only the arbiter unit test exercises it.
 - The trace's block of its array write in a re-arm cycle is not observable (the re-arm empties the trace), so no test can detect its removal.
-- The watchdog's hold at TIMEOUT (instead of wrapping) is unreachable at the top level, where the abort drops the request; only the reasoning in the RTL comment covers it.
+- The watchdog's hold at TIMEOUT (instead of wrapping) is unreachable at the top level, where the abort drops the request; only the watchdog unit test and its unit proof cover it.
 - `kg_sync2` has no bound checker; its unit test covers its two-cycle latency and reset.
 - The companion blocks (lockstep comparator, JTAG-to-request/grant loader, memory scrubber, interrupt-latency monitor) are not built; they are later work, each its own block.
 - The core's write data is not covered by the hold rule (the architecture lists only request, address and enables): a core that changes `s_core_wdata` while paused has the changed data forwarded; the guard's stability of the memory-port request covers owner, address and enables, and a bring-up request's data.
 - The formal bring-up proof shows at most one response per accepted request and grant only with nothing outstanding, not that every accepted request is eventually answered (no liveness proof); simulation checks the answer.
 - Coverage counts Verilator line and branch points only: terms inside continuous assignments (the arbiter's fairness term, the trace's re-arm write block) carry no point, and no expression or toggle coverage is measured.
-- The mutant selection rule (the first drawn line of each RTL file, then drawn order until each class has 15) was fixed after seeing the draw; the faults are one engineer's choice and several die within a few cycles, so 30 of 30 killed says little about the suite as a whole. Only one mutant runs against the top-level harness.
+- The mutant selection rule (the first drawn line of each RTL file, then drawn order until each class has 15) was fixed after seeing the draw, and the draw was taken on an earlier commit, so lines added since cannot be drawn; "control" there counts the register block's status flags and counters, a broad reading (about 10 of the 30 are handshake, owner, lock, abort or state-transition lines); no mutant falls on the hold/continuation logic, the owner choice or the abort compare; several faults die within a few cycles; only one mutant runs against the top-level harness. 30 of 30 killed says little about the suite as a whole.
+- Cover points count their event expression only; a weakened expression still counts as hit (shown by weakening one in a copy), so the cover table shows reach, not that each expression means what its name says.
+- `make test` and `make coverage` build the same models twice; on a 2-core CI machine the six targets are estimated at about 21 minutes, within the half hour with little margin.
 - The bound trace checker checks the frozen trace's newest entry only in cycles where the register block's read index points at it; a fault there is caught through a read-out, not in the freeze cycle.
 - A trace re-arm and a reported refused bring-up fault in the same cycle cannot occur at the top level (one bring-up access outstanding); only the trace unit test exercises that rule.

@@ -70,8 +70,9 @@ Besides `make test`, CI runs three sign-off targets, each failing on a miss:
   the abort cycle, the pause rule, the abort exactly at TIMEOUT (at 256 and at
   2), the port request stable while un-granted, ownership locked, the bring-up
   grant and response rules, the trace count and frozen write, the sticky fault;
-  15 proofs, each also written as a concurrent property bound in every
-  simulation (the mapping is at the top of `formal/formal.mk`);
+  unbounded proofs plus one bounded cover run that shows their conditions are
+  reachable, each property also written as a concurrent property bound in
+  every simulation (the mapping is at the top of `formal/formal.mk`);
 - `make coverage`: all unit and top-level tests rebuilt with Verilator
   coverage; 100% of the RTL's line points and 100% of its branch points (one
   unreachable arm excluded, with its reason, in
@@ -105,8 +106,20 @@ fits its 8 ns and every port has a delay; then it runs the routed netlist with
 the kit's cell models in one top-level harness test (Verilator) and from X
 through reset (Icarus Verilog). It is a release step, outside CI;
 `make pnr-check`, `make pnr-gate-top` and `make pnr-gate-x` rerun the checks on
-an existing layout. Its figures are in the known-issues list until a run of
-the current RTL has passed.
+an existing layout.
+
+Figures of `make pnr` on the current RTL (one call, 34 minutes on a shared
+8-core machine; passed):
+
+| check | figure |
+|---|---|
+| router DRC violations, unrouted nets, ports without a delay | 0, 0, 0 |
+| setup worst slack at 20 ns, slow / fast corner | +0.856 ns / +5.744 ns |
+| hold worst slack, slow / fast corner | +0.855 ns / +0.275 ns |
+| combinational core path (budget 8 ns), slow / fast | 7.144 ns / 2.256 ns, ending at `m_mem_we` |
+| cells after routing, flops | 7,226 (target well under 15,000), 3,390 |
+| logic cell area, die area | 148,903 um2, 332,871 um2 |
+| routed netlist in the top-level harness (`gcd_dbg_latrand`), and from X through reset | pass, pass |
 
 Tools: Verilator 5.052 (with `verilator_coverage`), slang, Yosys with
 `read_slang` and `yosys-abc`, SymbiYosys with Yices, Verible, g++ (C++17),
