@@ -2,17 +2,24 @@
 # one PASS/FAIL line per proof, and any result other than PASS fails the target.
 #
 # Each property, its proof (sby file, task: assertion labels) and its concurrent twin in
-# the bound checkers, which run in every Verilator simulation under --assert:
+# the bound checkers, which run in every Verilator simulation under --assert. The tasks
+# named *_default run at the shipping PROTECT_TOP = 0, where the protected-write rule is
+# constant; latency and cost run under the bring-up environment (a memory that grants every
+# request in its cycle, a host that holds its request until s_dbg_grant and issues the next
+# no earlier than the previous response), whose twins instead skip any window with an
+# un-granted memory-port cycle:
 #
 #   no illegal enable pattern on m_mem_we
-#       kite_guard safe, safe_small: safe_we_legal          kite_guard_sva a_top_mem_we_legal
+#       kite_guard safe, safe_default, safe_small: safe_we_legal
+#                                                           kite_guard_sva a_top_mem_we_legal
 #   no write on an aliased RAM address
-#       kite_guard safe, safe_small: safe_no_alias_write    kite_guard_sva a_top_no_alias_write
+#       kite_guard safe, safe_default, safe_small: safe_no_alias_write
+#                                                           kite_guard_sva a_top_no_alias_write
 #   no write into the protected region unless checked before protection armed
-#       kite_guard safe, safe_small: safe_no_protected_write
+#       kite_guard safe, safe_default, safe_small: safe_no_protected_write
 #                                                           kite_guard_sva a_top_no_protected_write
 #   m_mem_we zero whenever m_mem_req is low
-#       kite_guard safe, safe_small: safe_we_zero_without_req
+#       kite_guard safe, safe_default, safe_small: safe_we_zero_without_req
 #                                                           kite_guard_sva a_top_mem_we_zero_without_req
 #       kg_units arbiter: arbiter_we_zero_without_req       kg_arbiter_sva a_arbiter_we_zero_without_req
 #   m_mem_req low in the abort cycle
@@ -27,9 +34,26 @@
 #                                                           kg_watchdog_sva a_watchdog_abort_after_timeout,
 #                                                           a_watchdog_no_early_abort,
 #                                                           a_watchdog_abort_at_timeout, a_watchdog_count
-#   memory-port request stable while un-granted, except abort and hold-break cycles
-#       kite_guard stable, stable_small: stable_port        kite_guard_sva a_top_port_stable,
+#   memory-port request stable while un-granted, except abort and hold-break cycles, and a
+#   hold break forwarded with enables zero
+#       kite_guard stable, stable_small: stable_port        kg_formal_twins_sva
+#                                                           a_twin_port_stable_hold_break_read;
+#                                                           without the enables-zero part:
+#                                                           kite_guard_sva a_top_port_stable,
 #                                                           kg_arbiter_sva a_arbiter_port_stable
+#   idle in every cycle from a reset edge until the first request with rst low
+#       kite_guard idle: idle_until_request                 kg_formal_twins_sva a_twin_idle_until_request
+#   idle at most 4 cycles after the first edge at which rst is sampled high
+#       kite_guard idle: idle_within_bound                  kg_formal_twins_sva a_twin_idle_within_bound
+#                                                           (kite_guard_sva a_top_idle_after_reset counts
+#                                                           from the last reset edge instead)
+#   bring-up RAM request of code NONE answered at most 3 cycles after its first s_dbg_req cycle
+#       kite_guard latency: latency_bound                   kg_formal_twins_sva a_twin_dbg_latency
+#   core paused only for an outstanding bring-up RAM request of code NONE, once per request
+#       kite_guard cost: cost_in_access, cost_once          kg_formal_twins_sva a_twin_core_cost_in_access,
+#                                                           a_twin_core_cost_once
+#                                                           (kite_guard_sva a_top_core_cost,
+#                                                           a_top_core_cost_once state it per dbg_done)
 #   ownership never changes while un-granted
 #       kg_units arbiter: arbiter_owner_locked, arbiter_locked_port
 #                                                           kg_arbiter_sva a_arbiter_owner_locked
@@ -40,18 +64,23 @@
 #   trace count never above TRACE_DEPTH; no trace write while frozen (TRACE_DEPTH 32 and 2)
 #       kg_units trace, trace_min: trace_count_bound        kg_trace_sva a_trace_count_bound
 #       kg_units trace, trace_min: trace_no_write_frozen, trace_frozen_held
-#                                                           kg_trace_sva a_trace_no_write_frozen
+#                                                           kg_trace_sva a_trace_no_write_frozen,
+#                                                           a_trace_frozen
 #   fault (and fault_code) sticky until write-one-to-clear or reset
 #       kg_units regs: regs_fault_sticky                    kg_regs_sva a_regs_fault_sticky,
 #                                                           a_regs_fault_model
 #
 # kite_guard cover_small (bounded cover, smtbmc) reaches the abort with a grant in the same
 # cycle, a bring-up TIMEOUT response, a blocked protected write, a protected write by a
-# request checked before arming, and a forwarded hold break.
+# request checked before arming, a forwarded hold break, and the three cover_bu_* points;
+# cover_bringup reaches those three under the bring-up environment at the proofs' parameters
+# (a bring-up RAM access answered at the bound with the core requesting, a core pause for it,
+# and the end of the idle window with rst low and no request since reset).
 
 SBY ?= sby
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_TOP_TASKS := safe pause abort stable safe_small abort_small stable_small cover_small
+FORMAL_TOP_TASKS := safe safe_default pause abort stable idle latency cost safe_small abort_small \
+	stable_small cover_small cover_bringup
 FORMAL_UNIT_TASKS := watchdog watchdog_min arbiter dbg_port trace trace_min regs
 FORMAL_PROOFS := $(addprefix kite_guard_,$(FORMAL_TOP_TASKS)) $(addprefix kg_units_,$(FORMAL_UNIT_TASKS))
 FORMAL_SRCS := $(RTL_SRCS) rtl/kg_defs.vh $(wildcard formal/*.sv formal/*.sby)

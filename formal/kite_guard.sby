@@ -1,38 +1,53 @@
 # Top-level proofs of the properties that span units. Default parameters with
-# PROTECT_TOP = 64 so that the protected-write rule is live; the *_small tasks
-# repeat them at the smallest widths, TIMEOUT = 2, TRACE_DEPTH = 2 and the
-# whole RAM protected. Each prove task keeps the assertions of its own group
-# (label prefix); cover_small shows the proved conditions are reachable.
+# PROTECT_TOP = 64 so that the protected-write rule is live; safe_default repeats
+# the safety group at the shipping PROTECT_TOP = 0, and the *_small tasks at the
+# smallest widths, TIMEOUT = 2, TRACE_DEPTH = 2 and the whole RAM protected.
+# latency and cost add the bring-up environment (zero-wait memory, host
+# handshake), and cover_bringup shows their conditions reachable under it at the
+# same parameters. Each prove task keeps the assertions of its own group (label
+# prefix); the cover tasks show the proved conditions are reachable.
 [tasks]
 safe: full prove safe_group
+safe_default: shipping prove safe_group
 pause: full prove pause_group
 abort: full prove abort_group
 stable: full prove stable_group
+idle: full prove idle_group
+latency: full_bringup prove latency_group
+cost: full_bringup prove cost_group
 safe_small: small prove safe_group
 abort_small: small prove abort_group
 stable_small: small prove stable_group
-cover_small: small
+cover_small: small cover
+cover_bringup: full_bringup cover
 
 [options]
 prove: mode prove
-cover_small: mode cover
+cover: mode cover
 cover_small: depth 24
+cover_bringup: depth 8
 timeout 420
 
 [engines]
 prove: abc pdr
-cover_small: smtbmc yices
+cover: smtbmc yices
 
 [script]
 full: read_slang -I rtl -f rtl/kite_guard.f formal/kite_guard_props.sv --top kite_guard_props
+shipping: read_slang -I rtl -f rtl/kite_guard.f formal/kite_guard_props.sv --top kite_guard_props -G PROTECT_TOP=0
+full_bringup: read_slang -I rtl -f rtl/kite_guard.f formal/kite_guard_props.sv --top kite_guard_props -G BRINGUP_ENV=1
 small: read_slang -I rtl -f rtl/kite_guard.f formal/kite_guard_props.sv --top kite_guard_props -G ADDR_W=12 -G RAM_BYTES_LOG2=4 -G TIMEOUT=2 -G TRACE_DEPTH=2 -G PROTECT_TOP=4
 prep -top kite_guard_props
 safe_group: chformal -assert -remove c:* c:safe_* %d
 pause_group: chformal -assert -remove c:* c:pause_* %d
 abort_group: chformal -assert -remove c:* c:abort_* %d
 stable_group: chformal -assert -remove c:* c:stable_* %d
+idle_group: chformal -assert -remove c:* c:idle_* %d
+latency_group: chformal -assert -remove c:* c:latency_* %d
+cost_group: chformal -assert -remove c:* c:cost_* %d
 prove: chformal -cover -remove
-cover_small: chformal -assert -remove
+cover: chformal -assert -remove
+cover_bringup: chformal -cover -remove c:* c:cover_bu_* %d
 
 [files]
 rtl rtl

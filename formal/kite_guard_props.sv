@@ -1,12 +1,14 @@
 // Formal harness for kite_guard: key control properties that span units, as immediate
-// assertions for SymbiYosys. Every input is free after a reset in the first cycle; the
-// shadow state below is built from the ports only, as the specification states the rules.
+// assertions for SymbiYosys. Every input is free after a reset in the first cycle, unless
+// BRINGUP_ENV adds the zero-wait memory and the bring-up host; the shadow state below is
+// built from the ports only, as the specification states the rules.
 module kite_guard_props #(
     parameter integer ADDR_W = 30,
     parameter integer RAM_BYTES_LOG2 = 13,
     parameter integer TIMEOUT = 256,
     parameter integer TRACE_DEPTH = 32,
-    parameter integer PROTECT_TOP = 64
+    parameter integer PROTECT_TOP = 64,
+    parameter integer BRINGUP_ENV = 0
 ) (
     input wire clk,
     input wire rst,
@@ -29,6 +31,9 @@ module kite_guard_props #(
   localparam integer WAIT_W = $clog2(TIMEOUT + 2);
   localparam [WAIT_W-1:0] WAIT_ABORT = TIMEOUT[WAIT_W-1:0];
   localparam [WAIT_W-1:0] WAIT_PAST = WAIT_ABORT + 1'b1;
+  // Targets of the specification: bring-up latency, and idle after a reset's first edge.
+  localparam [2:0] LATENCY_BOUND = 3'd3;
+  localparam [2:0] IDLE_BOUND = 3'd4;
 
   wire s_core_grant;
   wire s_core_pause;
@@ -115,6 +120,26 @@ module kite_guard_props #(
   reg [3:0] we_prev_reg;
   reg [31:0] wdata_prev_reg;
   reg [31:0] core_wdata_prev_reg;
+  // Bring-up host: waiting for s_dbg_grant with the request it presented, or an accepted
+  // request not yet answered.
+  reg host_waiting_reg;
+  reg [ADDR_W-1:0] host_addr_reg;
+  reg [3:0] host_we_reg;
+  reg [31:0] host_wdata_reg;
+  reg [1:0] dbg_outstanding_reg;
+  // Idle: no non-reset request since the latest reset edge; window from a reset's first edge.
+  reg quiet_reg;
+  reg idle_window_reg;
+  reg [2:0] idle_cycle_reg;
+  reg idle_seen_reg;
+  // Bring-up latency, from the first cycle of a RAM-window request of code NONE.
+  reg latency_active_reg;
+  reg latency_zero_wait_reg;
+  reg [2:0] latency_cycle_reg;
+  // Core cost: a RAM-window request of code NONE accepted and not yet answered.
+  reg access_open_reg;
+  reg access_zero_wait_reg;
+  reg access_paused_reg;
 
   wire core_first;
   wire core_armed_now;
@@ -128,6 +153,12 @@ module kite_guard_props #(
   wire legal_we;
   wire abort_cycle;
   wire port_stable;
+  wire dbg_in_ram;
+  wire dbg_legal_we;
+  wire dbg_ram_none;
+  wire dbg_accept;
+  wire dbg_first_req;
+  wire idle_now;
 
   assign core_first = s_core_req & ~(core_paused_reg & (s_core_addr_next == core_held_addr_reg) &
       (s_core_we_next == core_held_we_reg));
@@ -153,8 +184,40 @@ module kite_guard_props #(
   assign port_stable = m_mem_req & (m_mem_addr == addr_prev_reg) & (m_mem_we == we_prev_reg) &
       ((m_mem_wdata == wdata_prev_reg) | (s_core_wdata != core_wdata_prev_reg));
 
+  // The bring-up request's check at accept, with the protection state of that cycle.
+  assign dbg_in_ram = (s_dbg_addr[ADDR_W-1:ADDR_W-3] == KG_WINDOW_RAM);
+  assign dbg_legal_we = (s_dbg_we == 4'b0000) | (s_dbg_we == 4'b0001) | (s_dbg_we == 4'b0010) |
+      (s_dbg_we == 4'b0100) | (s_dbg_we == 4'b1000) | (s_dbg_we == 4'b0011) |
+      (s_dbg_we == 4'b1100) | (s_dbg_we == 4'b1111);
+  assign dbg_ram_none = dbg_in_ram & dbg_legal_we & ~(|s_dbg_addr[ADDR_W-4:RAM_WORDS_W]) &
+      ~(armed_reg & (|s_dbg_we) &
+      ({1'b0, s_dbg_addr[RAM_WORDS_W-1:0]} < PROTECT_TOP[RAM_WORDS_W:0]));
+  assign dbg_accept = s_dbg_req & s_dbg_grant;
+  assign dbg_first_req = s_dbg_req & ~host_waiting_reg;
+  // The specification's idle, seen through the ports and the named instance ports; the grant
+  // is held low in reset, so there it does not show the slot. A core data phase shows as
+  // non-zero s_core_rdata, since m_mem_rdata is free.
+  assign idle_now = (rst | s_dbg_grant) & ~u_dut.u_dbg_port.dreq_valid & ~s_dbg_rvalid &
+      ~u_dut.u_arbiter.dbg_rdata_valid & (u_dut.u_watchdog.wait_count == 9'd0) &
+      ~u_dut.u_watchdog.abort_now & (s_core_rdata == 32'd0) & ~fault &
+      (fault_code == KG_FAULT_NONE) & ~trace_frozen & (u_dut.u_trace.count == 0);
+
   always @(posedge clk) begin
     rst_prev_reg <= rst;
+    if (rst & (first_cycle_reg | ~rst_prev_reg)) begin
+      idle_window_reg <= 1'b1;
+      idle_cycle_reg  <= 3'd0;
+      idle_seen_reg   <= 1'b0;
+    end else if (idle_window_reg) begin
+      idle_cycle_reg <= idle_cycle_reg + 1'b1;
+      idle_seen_reg  <= idle_seen_reg | idle_now;
+      if (idle_cycle_reg == IDLE_BOUND) idle_window_reg <= 1'b0;
+    end
+    if (s_dbg_req & ~s_dbg_grant) begin
+      host_addr_reg  <= s_dbg_addr;
+      host_we_reg    <= s_dbg_we;
+      host_wdata_reg <= s_dbg_wdata;
+    end
     ungranted_prev_reg <= port_ungranted;
     addr_prev_reg <= m_mem_addr;
     we_prev_reg <= m_mem_we;
@@ -177,6 +240,11 @@ module kite_guard_props #(
       core_paused_reg <= 1'b0;
       dbg_pending_reg <= 1'b0;
       wait_reg <= {WAIT_W{1'b0}};
+      quiet_reg <= 1'b1;
+      host_waiting_reg <= 1'b0;
+      dbg_outstanding_reg <= 2'd0;
+      latency_active_reg <= 1'b0;
+      access_open_reg <= 1'b0;
     end else begin
       boot_meta_reg <= boot_done;
       boot_sync_reg <= boot_meta_reg;
@@ -186,8 +254,52 @@ module kite_guard_props #(
       else if (s_dbg_rvalid) dbg_pending_reg <= 1'b0;
       if (!port_ungranted) wait_reg <= {WAIT_W{1'b0}};
       else if (wait_reg != WAIT_PAST) wait_reg <= wait_reg + 1'b1;
+      if (s_core_req | s_dbg_req) quiet_reg <= 1'b0;
+      host_waiting_reg <= s_dbg_req & ~s_dbg_grant;
+      dbg_outstanding_reg <= dbg_outstanding_reg + {1'b0, dbg_accept} - {1'b0, s_dbg_rvalid};
+      // Counted only with nothing else outstanding, as one bring-up access is the rule.
+      if (dbg_first_req & dbg_ram_none &
+          ((dbg_outstanding_reg == 2'd0) | ((dbg_outstanding_reg == 2'd1) & s_dbg_rvalid))) begin
+        latency_active_reg <= 1'b1;
+        latency_cycle_reg <= 3'd1;
+        latency_zero_wait_reg <= ~port_ungranted;
+      end else if (latency_active_reg) begin
+        latency_cycle_reg <= latency_cycle_reg + 1'b1;
+        latency_zero_wait_reg <= latency_zero_wait_reg & ~port_ungranted;
+        if (s_dbg_rvalid | (latency_cycle_reg == LATENCY_BOUND)) latency_active_reg <= 1'b0;
+      end
+      if (dbg_accept & dbg_ram_none) begin
+        access_open_reg <= 1'b1;
+        access_zero_wait_reg <= 1'b1;
+        access_paused_reg <= 1'b0;
+      end else if (access_open_reg) begin
+        access_zero_wait_reg <= access_zero_wait_reg & ~port_ungranted;
+        if (s_core_pause) access_paused_reg <= 1'b1;
+        if (s_dbg_rvalid) access_open_reg <= 1'b0;
+      end
     end
   end
+
+  // Environment of the bring-up proofs, as the specification's figures assume it: a memory
+  // that grants every request in its cycle, and a host that holds its request until
+  // s_dbg_grant and issues the next one no earlier than the cycle of the previous response.
+  generate
+    if (BRINGUP_ENV != 0) begin : g_bringup_env
+      always @* begin
+        if (!first_cycle_reg) begin
+          env_zero_wait : assume (~m_mem_req | m_mem_grant);
+          if (host_waiting_reg) begin
+            env_host_holds :
+            assume (s_dbg_req & (s_dbg_addr == host_addr_reg) & (s_dbg_we == host_we_reg) &
+                (s_dbg_wdata == host_wdata_reg));
+          end
+          if (dbg_outstanding_reg != 2'd0) begin
+            env_host_one_outstanding : assume (~s_dbg_req | s_dbg_rvalid);
+          end
+        end
+      end
+    end
+  endgenerate
 
   always @* begin
     // Combinational rule of the top level, in every cycle.
@@ -211,6 +323,32 @@ module kite_guard_props #(
       assert (abort_cycle | (core_hold_break & (m_mem_addr == s_core_addr_next) &
           (m_mem_we == 4'b0000)) | port_stable);
     end
+    if (checks_on_reg) begin
+      // Reset and idle: idle in every cycle from a reset edge until the first request (core or
+      // bring-up) in a cycle with rst low; by design the guard is idle after the first edge.
+      idle_until_request : assert (~quiet_reg | idle_now);
+      // The target's form: idle at most IDLE_BOUND cycles after the first edge at which rst is
+      // sampled high (cycle 0 starts at that edge), whatever the inputs do.
+      idle_within_bound :
+      assert (~(idle_window_reg & (idle_cycle_reg == IDLE_BOUND)) | idle_seen_reg | idle_now);
+      // Bring-up latency: a RAM-window request of code NONE whose first s_dbg_req cycle is
+      // outside reset, with no other bring-up access outstanding (or its response in that
+      // cycle) and no reset until its response, gets s_dbg_rvalid no more than LATENCY_BOUND
+      // cycles after that first cycle, when no memory-port cycle from the first cycle on is
+      // un-granted (always, under the bring-up environment); the core is free.
+      latency_bound :
+      assert (~(latency_active_reg & latency_zero_wait_reg & (latency_cycle_reg == LATENCY_BOUND))
+          | s_dbg_rvalid);
+      // Core cost: in a memory-port cycle that is not un-granted, s_core_pause is high only
+      // while a RAM-window bring-up request of code NONE is between its accept cycle
+      // (exclusive) and its response cycle (inclusive), and, with no un-granted cycle since
+      // the accept, in at most one cycle per such request. Refused and register-window
+      // requests therefore cost the core nothing.
+      cost_in_access : assert (~(s_core_pause & ~port_ungranted) | access_open_reg);
+      cost_once :
+      assert (~(s_core_pause & access_open_reg & access_zero_wait_reg & ~port_ungranted) |
+          ~access_paused_reg);
+    end
     // Reachability of the conditions the proofs are about, so that no assumption or
     // parameter choice has made them vacuous.
     if (checks_on_reg & ~rst) begin
@@ -222,6 +360,14 @@ module kite_guard_props #(
       cover_protected_continuation :
       cover (port_protected_write & port_is_core_request & armed_reg);
       cover_hold_break_forwarded : cover (ungranted_prev_reg & core_hold_break & m_mem_req);
+      // Under the bring-up environment too: a bring-up access answered at the bound while the
+      // core requests, the core paused once for it, and the idle window ending with rst low.
+      cover_bu_latency_met :
+      cover (latency_active_reg & latency_zero_wait_reg & (latency_cycle_reg == LATENCY_BOUND) &
+          s_dbg_rvalid & s_core_req);
+      cover_bu_cost_paid : cover (access_open_reg & s_core_pause & ~port_ungranted);
+      cover_bu_idle_window_end :
+      cover (idle_window_reg & (idle_cycle_reg == IDLE_BOUND) & quiet_reg & ~rst_prev_reg);
     end
   end
 endmodule

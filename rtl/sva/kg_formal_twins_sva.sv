@@ -1,21 +1,44 @@
 // Bound checker for kite_guard: concurrent twins of formal properties that the other checkers
-// state only in a weaker form, from the specification's Memory port section.
+// state only in a weaker form, from the specification's Memory port, Arbiter and Reset sections.
 module kg_formal_twins_sva #(
-    parameter integer ADDR_W = 30
+    parameter integer ADDR_W = 30,
+    parameter integer RAM_BYTES_LOG2 = 13,
+    parameter integer TRACE_DEPTH = 32,
+    parameter integer PROTECT_TOP = 0
 ) (
     input wire clk,
     input wire rst,
+    input wire s_core_req,
     input wire [ADDR_W-1:0] s_core_addr_next,
     input wire [31:0] s_core_wdata,
+    input wire s_core_pause,
+    input wire [31:0] s_core_rdata,
+    input wire s_dbg_req,
+    input wire [ADDR_W-1:0] s_dbg_addr,
+    input wire [3:0] s_dbg_we,
+    input wire s_dbg_grant,
+    input wire s_dbg_rvalid,
     input wire m_mem_req,
     input wire [ADDR_W-1:0] m_mem_addr,
     input wire [3:0] m_mem_we,
     input wire [31:0] m_mem_wdata,
     input wire m_mem_grant,
+    input wire fault,
+    input wire [2:0] fault_code,
+    input wire trace_frozen,
+    input wire protect_armed_reg,
     input wire creq_hold_break,
-    input wire abort_now
+    input wire abort_now,
+    input wire [8:0] wait_count,
+    input wire dreq_valid,
+    input wire dbg_rdata_valid,
+    input wire [$clog2(TRACE_DEPTH+1)-1:0] trace_count
 );
   `include "kg_defs.vh"
+  `include "sva/kg_sva_rules.svh"
+
+  localparam integer LatencyBound = 3;
+  localparam integer IdleBound = 4;
 
   // Simulation-only checker state: valid from the first reset edge, so this one flag needs a
   // known power-up value; the design's own state never relies on one.
@@ -23,6 +46,86 @@ module kg_formal_twins_sva #(
   logic seen_reset_reg = 1'b0;
   /* verilator lint_on PROCASSINIT */
   always_ff @(posedge clk) if (rst) seen_reset_reg <= 1'b1;
+
+  logic port_ungranted;
+  logic dbg_ram_none;
+  logic dbg_accept_memory;
+  logic dbg_first_req;
+  logic idle_now;
+  logic rst_prev_reg;
+  logic host_waiting_reg;
+  logic [1:0] dbg_outstanding_reg;
+  // Idle: no non-reset request since the latest reset edge; window from a reset's first edge.
+  logic quiet_reg;
+  logic idle_window_reg;
+  logic [2:0] idle_cycle_reg;
+  logic idle_seen_reg;
+  // Bring-up latency, from the first cycle of a RAM-window request of code NONE.
+  logic latency_active_reg;
+  logic latency_zero_wait_reg;
+  logic [2:0] latency_cycle_reg;
+  // Core cost: a RAM-window request of code NONE accepted and not yet answered.
+  logic access_open_reg;
+  logic access_zero_wait_reg;
+  logic access_paused_reg;
+
+  always_comb begin
+    port_ungranted = m_mem_req && !m_mem_grant;
+    dbg_ram_none = kg_in_ram(30'(s_dbg_addr), ADDR_W) &&
+        (kg_check_code(30'(s_dbg_addr), s_dbg_we, protect_armed_reg, ADDR_W, RAM_BYTES_LOG2,
+                       PROTECT_TOP) == KG_FAULT_NONE);
+    dbg_accept_memory = s_dbg_req && s_dbg_grant && dbg_ram_none;
+    dbg_first_req = s_dbg_req && !host_waiting_reg;
+    // The specification's idle, seen through the ports and the named instance ports; the grant
+    // is held low in reset, so there it does not show the slot.
+    idle_now = (s_dbg_grant || rst) && !dreq_valid && !s_dbg_rvalid && !dbg_rdata_valid
+        && (wait_count == 9'd0) && !abort_now && (s_core_rdata == 32'd0) && !fault
+        && (fault_code == KG_FAULT_NONE) && (trace_count == '0) && !trace_frozen;
+  end
+
+  always_ff @(posedge clk) begin
+    rst_prev_reg <= rst;
+    if (rst && (!seen_reset_reg || !rst_prev_reg)) begin
+      idle_window_reg <= 1'b1;
+      idle_cycle_reg  <= 3'd0;
+      idle_seen_reg   <= 1'b0;
+    end else if (idle_window_reg) begin
+      idle_cycle_reg <= idle_cycle_reg + 3'd1;
+      idle_seen_reg  <= idle_seen_reg || idle_now;
+      if (idle_cycle_reg == 3'(IdleBound)) idle_window_reg <= 1'b0;
+    end
+    if (rst) begin
+      quiet_reg <= 1'b1;
+      host_waiting_reg <= 1'b0;
+      dbg_outstanding_reg <= 2'd0;
+      latency_active_reg <= 1'b0;
+      access_open_reg <= 1'b0;
+    end else begin
+      if (s_core_req || s_dbg_req) quiet_reg <= 1'b0;
+      host_waiting_reg <= s_dbg_req && !s_dbg_grant;
+      dbg_outstanding_reg <= dbg_outstanding_reg + 2'(s_dbg_req && s_dbg_grant) - 2'(s_dbg_rvalid);
+      // Counted only with nothing else outstanding, as one bring-up access is the rule.
+      if (dbg_first_req && dbg_ram_none
+          && ((dbg_outstanding_reg == 2'd0) || ((dbg_outstanding_reg == 2'd1) && s_dbg_rvalid))) begin
+        latency_active_reg <= 1'b1;
+        latency_cycle_reg <= 3'd1;
+        latency_zero_wait_reg <= !port_ungranted;
+      end else if (latency_active_reg) begin
+        latency_cycle_reg <= latency_cycle_reg + 3'd1;
+        latency_zero_wait_reg <= latency_zero_wait_reg && !port_ungranted;
+        if (s_dbg_rvalid || (latency_cycle_reg == 3'(LatencyBound))) latency_active_reg <= 1'b0;
+      end
+      if (dbg_accept_memory) begin
+        access_open_reg <= 1'b1;
+        access_zero_wait_reg <= 1'b1;
+        access_paused_reg <= 1'b0;
+      end else if (access_open_reg) begin
+        access_zero_wait_reg <= access_zero_wait_reg && !port_ungranted;
+        if (s_core_pause) access_paused_reg <= 1'b1;
+        if (s_dbg_rvalid) access_open_reg <= 1'b0;
+      end
+    end
+  end
 
   // A core that breaks its hold rule on the port it owns has its changed request forwarded
   // with enables zero, so the exception to request stability never carries a write. Write
@@ -42,20 +145,73 @@ module kg_formal_twins_sva #(
   ))))
   else $error("twin: memory-port request changed while un-granted, or a hold break wrote");
 
+  // Reset and idle: idle in every cycle from a reset edge until the first request after reset.
+  a_twin_idle_until_request :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg) quiet_reg |-> idle_now)
+  else $error("twin: not idle after a reset edge with no request since");
+
+  // The target's form: idle at most IdleBound cycles after the first edge with rst sampled high.
+  a_twin_idle_within_bound :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg)
+      (idle_window_reg && (idle_cycle_reg == 3'(IdleBound))) |-> (idle_seen_reg || idle_now))
+  else $error("twin: no idle cycle within %0d cycles of a reset's first edge", IdleBound);
+
+  // A RAM-window bring-up request of code NONE, first presented outside reset with no other
+  // bring-up access outstanding, is answered no more than LatencyBound cycles after the first
+  // cycle of its s_dbg_req when no memory-port cycle from that first cycle on is un-granted.
+  a_twin_dbg_latency :
+  assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
+      (latency_active_reg && latency_zero_wait_reg && (latency_cycle_reg == 3'(LatencyBound)))
+      |-> s_dbg_rvalid)
+  else $error("twin: bring-up RAM access not answered within %0d cycles", LatencyBound);
+
+  // The core pauses in a granted or idle port cycle only for a RAM-window bring-up access of
+  // code NONE between its accept and its response, and then once per access if the port had
+  // no un-granted cycle since the accept.
+  a_twin_core_cost_in_access :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg)
+      (s_core_pause && !port_ungranted) |-> access_open_reg)
+  else $error("twin: core paused with no bring-up RAM access outstanding");
+
+  a_twin_core_cost_once :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg)
+      (s_core_pause && access_open_reg && access_zero_wait_reg && !port_ungranted)
+      |-> !access_paused_reg)
+  else $error("twin: core paused twice for one bring-up RAM access");
+
 endmodule
 
 bind kite_guard kg_formal_twins_sva #(
-    .ADDR_W(ADDR_W)
+    .ADDR_W(ADDR_W),
+    .RAM_BYTES_LOG2(RAM_BYTES_LOG2),
+    .TRACE_DEPTH(TRACE_DEPTH),
+    .PROTECT_TOP(PROTECT_TOP)
 ) u_kg_formal_twins_sva (
     .clk(clk),
     .rst(rst),
+    .s_core_req(s_core_req),
     .s_core_addr_next(s_core_addr_next),
     .s_core_wdata(s_core_wdata),
+    .s_core_pause(s_core_pause),
+    .s_core_rdata(s_core_rdata),
+    .s_dbg_req(s_dbg_req),
+    .s_dbg_addr(s_dbg_addr),
+    .s_dbg_we(s_dbg_we),
+    .s_dbg_grant(s_dbg_grant),
+    .s_dbg_rvalid(s_dbg_rvalid),
     .m_mem_req(m_mem_req),
     .m_mem_addr(m_mem_addr),
     .m_mem_we(m_mem_we),
     .m_mem_wdata(m_mem_wdata),
     .m_mem_grant(m_mem_grant),
+    .fault(fault),
+    .fault_code(fault_code),
+    .trace_frozen(trace_frozen),
+    .protect_armed_reg(protect_armed_reg),
     .creq_hold_break(u_req_check.creq_hold_break),
-    .abort_now(u_watchdog.abort_now)
+    .abort_now(u_watchdog.abort_now),
+    .wait_count(u_watchdog.wait_count),
+    .dreq_valid(u_dbg_port.dreq_valid),
+    .dbg_rdata_valid(u_arbiter.dbg_rdata_valid),
+    .trace_count(u_trace.count)
 );
