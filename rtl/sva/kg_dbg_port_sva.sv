@@ -148,10 +148,12 @@ module kg_dbg_port_sva #(
   assert property (@(posedge clk) disable iff (rst || !seen_reset_reg) s_dbg_grant == model_grant)
   else $error("dbg_port: s_dbg_grant %b, expected %b", s_dbg_grant, model_grant);
 
+  // Exactly one accepted request is open at each response, as in the formal proof: none is a
+  // response without a request, two would mean a request left unanswered.
   a_dbg_port_response_per_request :
   assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
-      s_dbg_rvalid |-> (outstanding_reg != 2'd0))
-  else $error("dbg_port: response without an accepted request");
+      s_dbg_rvalid |-> (outstanding_reg == 2'd1))
+  else $error("dbg_port: response with %0d accepted requests open, not one", outstanding_reg);
 
   a_dbg_port_response_timing :
   assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)

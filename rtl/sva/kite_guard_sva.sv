@@ -37,8 +37,6 @@ module kite_guard_sva #(
     input wire rec_valid,
     input wire [95:0] rec_data,
     input wire boot_done_sync,
-    input wire creq_first,
-    input wire creq_hold_break,
     input wire abort_now,
     input wire [8:0] wait_count,
     input wire dreq_valid,
@@ -63,6 +61,15 @@ module kite_guard_sva #(
   always_ff @(posedge clk) if (rst) seen_reset_reg <= 1'b1;
 
   logic port_ungranted;
+  // The core's hold rule, modelled from the core port alone rather than taken from the request
+  // checker: a paused cycle holds the request, and the next cycle either presents it again (a
+  // continuation) or breaks the hold; any other request is a first cycle.
+  logic core_paused_reg;
+  logic [ADDR_W-1:0] core_held_addr_reg;
+  logic [3:0] core_held_we_reg;
+  logic core_continuation;
+  logic core_first;
+  logic core_hold_break;
   logic port_alias;
   logic port_protected_write;
   logic core_armed_now;
@@ -93,7 +100,11 @@ module kite_guard_sva #(
     port_alias = kg_alias(30'(m_mem_addr), ADDR_W, RAM_BYTES_LOG2);
     port_protected_write = m_mem_req && (m_mem_we != 4'b0000) &&
         kg_protected_word(30'(m_mem_addr), ADDR_W, RAM_BYTES_LOG2, PROTECT_TOP);
-    core_armed_now = creq_first ? protect_armed_reg : core_start_armed_reg;
+    core_continuation = core_paused_reg && s_core_req && (s_core_addr_next == core_held_addr_reg)
+        && (s_core_we_next == core_held_we_reg);
+    core_first = s_core_req && !core_continuation;
+    core_hold_break = core_paused_reg && !core_continuation;
+    core_armed_now = core_first ? protect_armed_reg : core_start_armed_reg;
     port_is_core_request = s_core_req && (m_mem_addr == s_core_addr_next)
         && (m_mem_we == s_core_we_next);
     port_is_dbg_request = dreq_valid && (m_mem_addr == dreq_addr) && (m_mem_we == dreq_we);
@@ -118,9 +129,15 @@ module kite_guard_sva #(
   end
 
   always_ff @(posedge clk) begin
-    if (creq_first) core_start_armed_reg <= protect_armed_reg;
+    if (core_first) core_start_armed_reg <= protect_armed_reg;
+    // Held request: loaded in every paused cycle, read only while core_paused_reg is set.
+    if (s_core_req && !s_core_grant) begin
+      core_held_addr_reg <= s_core_addr_next;
+      core_held_we_reg   <= s_core_we_next;
+    end
     if (dbg_accept) dbg_start_armed_reg <= protect_armed_reg;
     if (rst) begin
+      core_paused_reg <= 1'b0;
       ungranted_prev_reg <= 1'b0;
       owner_dbg_prev_reg <= 1'b0;
       host_waiting_reg <= 1'b0;
@@ -129,6 +146,7 @@ module kite_guard_sva #(
       since_reset_reg <= 3'd1;
       idle_seen_reg <= 1'b0;
     end else begin
+      core_paused_reg <= s_core_req && !s_core_grant;
       ungranted_prev_reg <= port_ungranted;
       owner_dbg_prev_reg <= owner_dbg;
       host_waiting_reg <= s_dbg_req && !s_dbg_grant;
@@ -149,7 +167,7 @@ module kite_guard_sva #(
       end else begin
         latency_cycle_reg <= latency_cycle_reg + 3'd1;
         latency_ok_reg <= latency_ok_reg && !port_ungranted;
-        if (s_dbg_rvalid || (latency_cycle_reg == 3'(LatencyBound + 1))) latency_active_reg <= 1'b0;
+        if (s_dbg_rvalid || (latency_cycle_reg == 3'(LatencyBound))) latency_active_reg <= 1'b0;
       end
     end
   end
@@ -193,7 +211,7 @@ module kite_guard_sva #(
   // through; a bring-up request's data comes from its slot and stays.
   a_top_port_stable :
   assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
-      port_ungranted |=> abort_now || (creq_hold_break && (m_mem_addr == s_core_addr_next))
+      port_ungranted |=> abort_now || (core_hold_break && (m_mem_addr == s_core_addr_next))
       || (m_mem_req && $stable(
       m_mem_addr
   ) && $stable(
@@ -225,7 +243,7 @@ module kite_guard_sva #(
 
   a_top_dbg_latency :
   assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
-      (latency_active_reg && latency_ok_reg && (latency_cycle_reg == 3'(LatencyBound + 1)))
+      (latency_active_reg && latency_ok_reg && (latency_cycle_reg == 3'(LatencyBound)))
       |-> s_dbg_rvalid)
   else $error("top: bring-up RAM access not answered within %0d cycles", LatencyBound);
 
@@ -337,8 +355,6 @@ bind kite_guard kite_guard_sva #(
     .rec_valid(rec_valid),
     .rec_data(rec_data),
     .boot_done_sync(u_sync_boot.sync_out),
-    .creq_first(u_req_check.creq_first),
-    .creq_hold_break(u_req_check.creq_hold_break),
     .abort_now(u_watchdog.abort_now),
     .wait_count(u_watchdog.wait_count),
     .dreq_valid(u_dbg_port.dreq_valid),
