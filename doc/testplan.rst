@@ -35,15 +35,21 @@ Coverage goals
 ==============
 
 ``make coverage`` rebuilds every unit test and every top-level build (default parameters,
-``PROTECT_TOP`` = 64, and the small-parameter build) with Verilator's line and cover-property coverage, runs them with the
-same arguments as ``make test``, merges the counts with ``verilator_coverage`` and counts the
-RTL (``rtl/*.v``) only; checkers and testbenches are not counted. It fails when:
+``PROTECT_TOP`` = 64, and the small-parameter build) with Verilator's line, expression
+(``--coverage-expr``) and cover-property coverage, runs them with the same arguments as
+``make test``, merges the counts with ``verilator_coverage`` and counts the RTL (``rtl/*.v``)
+only; checkers and testbenches are not counted. It fails when:
 
 * fewer than 90% of the RTL's lines are hit;
 * fewer than 90% of the RTL's branches are hit;
 * a cover point of the table below is never hit, or is not hit by the test named beside it;
 * an exclusion is stale (its line moved, it matches no point, or its point is hit);
-* a test fails, or a run writes no coverage data.
+* a test fails, or a run writes no coverage data;
+* the merged data holds no expression point of the RTL.
+
+The requirements set a target for lines and branches only. The expression figure is measured
+and printed, per file and in total, with every expression point not hit (file, line and term);
+no target is set for it and it never fails the target by its value.
 
 How the figures are counted:
 
@@ -55,6 +61,31 @@ How the figures are counted:
   ``else`` (also where the source has no ``else``), each ``else if``, each ``case`` item
   including ``default``, and both arms of every ``?:``. Points are keyed by file, line,
   column and arm, so the two classifier instances and all parameter builds count as one.
+* **Expression**: every point of type ``expr`` that Verilator writes for ``rtl/*.v``. For each
+  boolean expression of two or more terms (continuous assignments included, also ``if`` and
+  ``?:`` conditions) Verilator places one point per minimal combination of term values that
+  decides the result, named like ``(paused_reg==1 && continuation==0) => 1``. Points are keyed
+  by file, line, column and that text, summed over instances, builds and tests; a point whose
+  text differs between parameter builds (a wider alias field has more terms) counts once per
+  text.
+
+What the expression figure does not see, from the Verilator 5.052 used here:
+
+* an expression of a single term, such as a lone compare, has no point: ``abort_now`` in
+  ``kg_watchdog``, ``in_ram`` and ``in_regs`` in ``kg_req_classify``, ``slot_is_read`` in
+  ``kg_dbg_port`` and ``rd_index_valid`` in ``kg_trace``; their uses as terms of larger
+  expressions are counted;
+* the arms of a ``?:`` get no point, only its condition: the arbiter's choice term
+  ``dreq_valid & ~(creq_valid & owner_dbg_reg)``, the else arm of ``owner_dbg``, is not
+  measured;
+* bitwise operations on vectors are not broken into terms;
+* the point of an ``if`` condition is counted after the statements it guards have run, with
+  their new values: where those statements assign a term of the condition, the counts are
+  wrong. In ``kg_regs`` the maximum-wait update (``rec_wait > max_wait_next``, whose body
+  assigns ``max_wait_next``) shows its true combination as never hit although its branch is
+  hit;
+* the unused-signal sinks (``&{1'b0, ...}``) carry a constant zero term, so their all-ones
+  combination cannot occur.
 
 Exclusions live in ``tests/coverage/exclusions.txt``, one line each with the quoted source and
 the reason. The elaboration-time parameter checks in ``kite_guard`` are generate blocks that a
@@ -82,7 +113,8 @@ other tests, the random ones above all, usually hit it too.
      - the same for enables ``0110`` on a halfword store
      - ``be0110_halfword``
    * - ``cp_core_alias_read_flagged``
-     - a core read of an aliased RAM address completed, recorded ALIAS (flagged, not blocked)
+     - a core read of an aliased RAM address went to memory and was granted, recorded ALIAS
+       (flagged, not blocked)
      - ``fault_alias_core``
    * - ``cp_core_alias_write_blocked``
      - a legal core write to an aliased RAM address went out as a read, recorded ALIAS
@@ -104,13 +136,17 @@ other tests, the random ones above all, usually hit it too.
      - the paused core dropped its request
      - ``hold_drop``
    * - ``cp_dbg_steals_core_cycle``
-     - a bring-up access took the memory cycle while the core was paused for it
+     - a bring-up access was granted the memory cycle (not aborted) while the core was paused
+       for it
      - ``gcd_dbg_lat0``
    * - ``cp_same_word_write``
-     - core and bring-up writes to the same word in one cycle
+     - core and bring-up writes to the same word in one cycle: the core's write reaches memory
+       with nonzero enables, and the bring-up write accepted in that cycle is in the RAM window
+       and passes the request checks, so it is performed
      - ``same_word_write``
    * - ``cp_dbg_behind_core_wait``
-     - a bring-up request waited while the core's access sat in memory wait states
+     - a bring-up request waited while the core's access sat in memory wait states, until
+       memory granted it (not aborted)
      - ``gcd_dbg_lat1``
    * - ``cp_dbg_latency_3``
      - a bring-up RAM read or write answered OKAY 3 cycles after its accept, core requesting
@@ -156,7 +192,7 @@ other tests, the random ones above all, usually hit it too.
      - bring-up response TIMEOUT
      - ``timeout_dbg_eq``
    * - ``cp_dbg_register_write``
-     - a register-window write
+     - a register-window write to a mapped register
      - ``masked_codes``
    * - ``cp_fault_protocol``
      - first fault PROTOCOL
@@ -209,4 +245,6 @@ above names them (see the known-issues list):
   reaches it, the top-level tests do not.
 
 The first two are terms inside continuous-assignment expressions, finer than any Verilator line
-or branch point: the line and branch figures say nothing about them.
+or branch point: the line and branch figures say nothing about them. The expression figure
+counts the trace's term (``rearm`` in ``store_wr_en``) but not the arbiter's, which sits in an
+arm of a ``?:`` (see above).

@@ -34,7 +34,9 @@ module kg_cover #(
     input wire [8:0] wait_count,
     input wire dreq_valid,
     input wire dbg_done,
+    input wire reg_valid,
     input wire reg_write,
+    input wire reg_decode_err,
     input wire [7:0] fault_mask,
     input wire [$clog2(TRACE_DEPTH+1)-1:0] trace_count
 );
@@ -47,6 +49,7 @@ module kg_cover #(
   logic core_we_legal;
   logic core_recorded;
   logic dbg_in_ram;
+  logic dbg_write_performed;
   logic idle_now;
   // Previous-cycle values, for the edges and the hold-rule changes below.
   logic [ADDR_W-1:0] core_addr_prev_reg;
@@ -85,6 +88,11 @@ module kg_cover #(
     frozen_fell = !trace_frozen && frozen_prev_reg;
     armed_rose = protect_armed_reg && !armed_prev_reg;
     dbg_in_ram = kg_in_ram(30'(s_dbg_addr), ADDR_W);
+    // A bring-up write the port accepts and will perform: in the RAM window and passing the
+    // request checks with the protection state of its accept cycle, so not refused.
+    dbg_write_performed = (s_dbg_we != 4'b0000) && dbg_in_ram &&
+        (kg_check_code(30'(s_dbg_addr), s_dbg_we, protect_armed_reg, ADDR_W, RAM_BYTES_LOG2,
+                       PROTECT_TOP) == KG_FAULT_NONE);
     idle_now = s_dbg_grant && !s_dbg_rvalid && !dreq_valid && (wait_count == 9'd0) && !fault
         && !trace_frozen && (trace_count == '0);
   end
@@ -100,7 +108,8 @@ module kg_cover #(
       && (rec_code == KG_FAULT_ILLEGAL_BE));
   cp_core_alias_read_flagged :
   cover property (@(posedge clk) disable iff (rst)
-      (s_core_we_next == 4'b0000) && core_alias && core_recorded && (rec_code == KG_FAULT_ALIAS));
+      (s_core_we_next == 4'b0000) && core_alias && m_mem_req && m_mem_grant && core_recorded
+      && (rec_code == KG_FAULT_ALIAS));
   cp_core_alias_write_blocked :
   cover property (@(posedge clk) disable iff (rst)
       core_write_out_as_read && core_we_legal && core_alias && core_recorded
@@ -124,15 +133,17 @@ module kg_cover #(
   cover property (@(posedge clk) disable iff (rst) s_core_pause ##1 !s_core_req);
 
   // Arbiter: cycle steal, same-word writes, a bring-up request behind a core in wait states.
+  // Each counts a transfer only with m_mem_req high: an abort completes an access without one.
   cp_dbg_steals_core_cycle :
-  cover property (@(posedge clk) disable iff (rst) dbg_done && m_mem_grant && s_core_pause);
+  cover property (@(posedge clk) disable iff (rst)
+      dbg_done && m_mem_req && m_mem_grant && s_core_pause);
   cp_same_word_write :
   cover property (@(posedge clk) disable iff (rst)
-      s_core_grant && m_mem_grant && (s_core_we_next != 4'b0000) && s_dbg_req && s_dbg_grant
-      && (s_dbg_we != 4'b0000) && (s_dbg_addr == s_core_addr_next));
+      s_core_grant && m_mem_req && m_mem_grant && (m_mem_we != 4'b0000) && s_dbg_req
+      && s_dbg_grant && dbg_write_performed && (s_dbg_addr == s_core_addr_next));
   cp_dbg_behind_core_wait :
   cover property (@(posedge clk) disable iff (rst)
-      dreq_valid && s_core_grant && m_mem_grant && (wait_count != 9'd0));
+      dreq_valid && s_core_grant && m_mem_req && m_mem_grant && (wait_count != 9'd0));
   cp_dbg_latency_3 :
   cover property (@(posedge clk) disable iff (rst)
       (s_dbg_req && s_dbg_grant && dbg_in_ram && s_core_req) ##3
@@ -175,7 +186,7 @@ module kg_cover #(
   cover property (@(posedge clk) disable iff (rst)
       s_dbg_rvalid && (s_dbg_rresp == KG_RESP_TIMEOUT));
   cp_dbg_register_write :
-  cover property (@(posedge clk) disable iff (rst) reg_write);
+  cover property (@(posedge clk) disable iff (rst) reg_valid && reg_write && !reg_decode_err);
 
   // Fault logger and trace: every first-fault code, a masked fault, freeze, re-arm, wrap.
   cp_fault_protocol :
@@ -244,7 +255,9 @@ bind kite_guard kg_cover #(
     .wait_count(u_watchdog.wait_count),
     .dreq_valid(u_dbg_port.dreq_valid),
     .dbg_done(u_arbiter.dbg_done),
-    .reg_write(u_dbg_port.reg_write),
+    .reg_valid(reg_valid),
+    .reg_write(reg_write),
+    .reg_decode_err(reg_decode_err),
     .fault_mask(u_regs.fault_mask),
     .trace_count(u_trace.count)
 );

@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-"""Line, branch and cover-point figures of the RTL from merged verilator_coverage output.
-Fails below a threshold, on a test-plan cover point not hit by the test named beside it, and
-on an exclusion that is stale, matches no point or matches a point that was hit.
+"""Line, branch, expression and cover-point figures of the RTL from merged verilator_coverage
+output. Fails below a line or branch threshold, on a test-plan cover point not hit by the test
+named beside it, and on an exclusion that is stale, matches no point or matches a point that was
+hit. Expression coverage has no target: it is measured and its missed terms listed.
 """
 import argparse
 import glob
@@ -73,7 +74,9 @@ def read_plan(path):
         cells = row.split("\n     - ")
         point = re.fullmatch(r"``(cp_[a-z0-9_]+)``", cells[0].strip())
         if point:
-            planned[point.group(1)] = re.findall(r"``([a-z0-9_]+)``", cells[-1])
+            # The last row's cell runs on into the text after the table: keep its first block.
+            tests_cell = cells[-1].split("\n\n")[0]
+            planned[point.group(1)] = re.findall(r"``([a-z0-9_]+)``", tests_cell)
     return planned
 
 
@@ -113,11 +116,14 @@ def main():
     failures = []
 
     branches = defaultdict(lambda: defaultdict(int))
+    expressions = defaultdict(lambda: defaultdict(int))
     user_counts = defaultdict(int)
     for fields, count in points:
         source, kind = fields.get("f"), fields.get("o")
         if fields.get("t") in ("line", "branch") and source in args.rtl and kind != "block":
             branches[source][(int(fields["l"]), fields["n"], kind)] += count
+        elif fields.get("t") == "expr" and source in args.rtl:
+            expressions[source][(int(fields["l"]), fields["n"], kind)] += count
         elif fields.get("t") == "user" and source == args.cover:
             user_counts[kind] += count
 
@@ -168,6 +174,31 @@ def main():
         print(f"coverage: {state}: {key[0]}:{key[1]} {key[2]}: {reason}")
         if key not in used_exclusions:
             failures.append(f"exclusion {key[0]}:{key[1]} {key[2]} matches no point")
+
+    print("coverage: expressions = every 'expr' point Verilator writes for rtl/*.v "
+          "(--coverage-expr: one point per term combination that decides a boolean "
+          "expression, e.g. '(a==1 && b==0) => 1'), keyed by file, line, column and term text, "
+          "summed over instances, parameter builds and tests; measured, no target")
+    print(f"{'file':28} {'expressions':>15}")
+    expr_hit = expr_total = 0
+    expr_missed = []
+    for source in args.rtl:
+        hit = sum(1 for count in expressions[source].values() if count)
+        total = len(expressions[source])
+        expr_hit, expr_total = expr_hit + hit, expr_total + total
+        figure = f"{hit:4}/{total:4} {percent(hit, total):5.1f}%" if total else "no points"
+        print(f"{source:28} {figure}")
+        expr_missed += [f"{source}:{number} {term}"
+                        for (number, _, term), count in sorted(expressions[source].items())
+                        if not count]
+    expr_pct = percent(expr_hit, expr_total)
+    print(f"{'total':28} {expr_hit:4}/{expr_total:4} {expr_pct:5.1f}%")
+    for item in expr_missed:
+        print(f"coverage: expression not hit: {item}")
+    if not expr_total:
+        failures.append("no expression coverage point in the RTL data (built without "
+                        "--coverage-expr?)")
+
     if line_pct < args.line_min:
         failures.append(f"line coverage {line_pct:.1f}% below {args.line_min:g}%")
     if branch_pct < args.branch_min:
@@ -201,7 +232,8 @@ def main():
     points_hit = sum(1 for name in planned if user_counts.get(name, 0))
     print(f"coverage: {'FAIL' if failures else 'PASS'}: lines {line_pct:.1f}%, branches "
           f"{branch_pct:.1f}% (minimum {args.line_min:g}% and {args.branch_min:g}%), "
-          f"{points_hit}/{len(planned)} cover points hit")
+          f"{points_hit}/{len(planned)} cover points hit; expressions {expr_pct:.1f}% "
+          f"({expr_hit}/{expr_total}, measured, no target)")
     return 1 if failures else 0
 
 

@@ -1,5 +1,6 @@
-# make coverage: every unit test and the top-level harness rebuilt with Verilator line and
-# cover-property coverage, run, merged, and checked against the requirements' figures.
+# make coverage: every unit test and the top-level harness rebuilt with Verilator line,
+# expression and cover-property coverage, run, merged, and checked against the requirements'
+# figures; expressions have no target there, so their figure is measured and printed only.
 COV_DIR := $(BUILD)/coverage
 COV_VFLAGS := --coverage-line --coverage-user --coverage-expr
 # Writes each model's counts at its final(); bound to the build's top module.
