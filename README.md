@@ -70,14 +70,19 @@ Besides `make test`, CI runs three sign-off targets, each failing on a miss:
   the abort cycle, the pause rule, the abort exactly at TIMEOUT (at 256 and at
   2), the port request stable while un-granted, ownership locked, the bring-up
   grant and response rules, the trace count and frozen write, the sticky fault;
-  unbounded proofs plus one bounded cover run that shows their conditions are
-  reachable, each property also written as a concurrent property bound in
+  idle after reset (within 4 cycles of a reset's first edge, and until the
+  first request); bring-up latency at most 3 cycles and core cost at most 1
+  pause cycle per bring-up RAM access with a zero-wait memory; the safety group
+  also at the shipping `PROTECT_TOP` 0; unbounded proofs plus two bounded cover
+  runs that show their conditions are reachable, each property also written as a concurrent property bound in
   every simulation (the mapping is at the top of `formal/formal.mk`);
 - `make coverage`: all unit and top-level tests rebuilt with Verilator
   coverage; 100% of the RTL's line points and 100% of its branch points (one
   unreachable arm excluded, with its reason, in
   `tests/coverage/exclusions.txt`; minimum 90%), and every cover point of the
-  test plan (`doc/testplan.rst`) hit by its named test;
+  test plan (*kite-guard: test plan*, in `doc/`) hit by its named test;
+  expression coverage of the RTL is printed as a measured figure (98.8% at
+  present), with its missed terms, and has no target;
 - `make mutants`: the 30 one-line RTL faults of `tests/mutants/mutants.tsv`
   (15 in control logic), each applied to its own copy and run against the test
   the table names: 30 killed.
@@ -90,7 +95,7 @@ What is not done yet is in the known-issues list, `KNOWN_ISSUES.md`.
     make test     # unit tests, model self-test, top-level harness, known-issue tests
     make elab     # Yosys read_slang; fails on a latch, loop, undriven or multiply driven net
     make formal   # SymbiYosys proofs of the key control properties, a PASS/FAIL line each
-    make coverage # line, branch and cover-point figures of all tests; fails below 90%
+    make coverage # line, branch, expression and cover-point figures; fails below 90% lines or branches
     make mutants  # the mutant table, each fault on its own copy against its test
     .ci/run       # what CI runs: installs what is missing, then all six targets
 
