@@ -24,7 +24,7 @@ EXTRA_TESTS :=
 # reported by `make test`, never failing it.
 KNOWN_ISSUE_TARGETS :=
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test test-unit test-top test-known clean
+.PHONY: all lint lint-verilator lint-slang lint-format elab elab-guard test test-unit test-top test-known clean
 all: lint test elab
 
 # $(1) test name; uses $(1)_SRCS, $(1)_CPP, and optionally $(1)_TOP (top module,
@@ -42,6 +42,8 @@ test-$(1): $(BUILD)/unit/$(1)/V$(1)
 endef
 
 include $(wildcard tests/unit/*/test.mk)
+# Companion blocks: each is listed in BLOCKS by its own fragment, blocks.mk below.
+include $(wildcard tests/kite_*/test.mk)
 include $(wildcard tests/model/test.mk)
 include $(wildcard tests/top/test.mk)
 # Release and sign-off fragments: coverage, formal proofs, mutants, layout.
@@ -49,11 +51,12 @@ include $(wildcard tests/coverage/coverage.mk)
 include $(wildcard formal/formal.mk)
 include $(wildcard tests/mutants/mutants.mk)
 include $(wildcard flow/pnr.mk)
+include blocks.mk
 
 $(foreach unit,$(UNIT_TESTS),$(eval $(call UNIT_RULES,$(unit))))
 
 test-unit: $(addprefix test-,$(UNIT_TESTS))
-test: test-unit $(EXTRA_TESTS) test-top test-known test-top-known
+test: test-unit $(EXTRA_TESTS) test-top test-known test-top-known $(addprefix test-,$(BLOCKS))
 
 test-known:
 	@for target in $(KNOWN_ISSUE_TARGETS); do \
@@ -64,7 +67,7 @@ test-known:
 		fi; \
 	done
 
-lint: lint-verilator lint-slang lint-format
+lint: lint-verilator lint-slang lint-format $(addprefix lint-,$(BLOCKS))
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall -Irtl --top-module kite_guard $(RTL_SRCS)
@@ -80,7 +83,9 @@ lint-format:
 		$(VERIBLE_FORMAT) --verify $$file || { echo "lint-format: $$file needs formatting"; status=1; }; \
 	done; exit $$status
 
-elab:
+elab: elab-guard $(addprefix elab-,$(BLOCKS))
+
+elab-guard:
 	@mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c scripts/elab.tcl
 
