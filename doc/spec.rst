@@ -234,7 +234,9 @@ In cycle *t* the core drives ``s_core_req``, ``s_core_addr_next``,
 ``s_core_we_next`` and ``s_core_wdata``. If ``s_core_grant`` is high in *t*
 the access happens at the edge ending *t*, and read data is on
 ``s_core_rdata`` in *t+1*. While paused the core holds ``s_core_req``,
-``s_core_addr_next`` and ``s_core_we_next``; breaking that is a PROTOCOL fault.
+``s_core_addr_next`` and ``s_core_we_next``, and for a write (enables not zero)
+``s_core_wdata`` too; breaking that is a PROTOCOL fault. The write data of a
+paused read is not compared.
 A Plasma-class core that accesses memory every cycle ties ``s_core_req`` high.
 
 ``s_core_rdata`` is ``m_mem_rdata`` in a cycle that follows a core access granted
@@ -247,8 +249,8 @@ Memory port
 The same protocol towards memory: an access happens at an edge where
 ``m_mem_req & m_mem_grant``; read data is on ``m_mem_rdata`` in the next cycle.
 The guard keeps owner, address and enables stable while the request is
-un-granted (a bring-up request's data too, from its slot; the core's write data
-is forwarded as the core drives it, and the hold rule does not cover it), with
+un-granted (a bring-up request's data too, from its slot; a core write's data
+by the hold rule), with
 exactly two exceptions outside reset:
 
 * the abort cycle, in which ``m_mem_req`` is low;
@@ -440,7 +442,8 @@ armed), combinationally:
    * - PROTOCOL
      - 1
      - core only: the core's request differs from the one it held in a paused
-       cycle, or it was dropped while paused (charged to the next request)
+       cycle (address, enables, or the write data of a write), or it was
+       dropped while paused (charged to the next request)
      - enables forced to zero
    * - ILLEGAL_BE
      - 2
@@ -477,21 +480,36 @@ Hold rule and once-per-request (``kg_req_check``)
 -------------------------------------------------
 
 ``kg_req_check`` registers, at every edge where the core is paused
-(``s_core_req & ~s_core_grant``), the held address, enables and check code, and
-a *paused* flag (cleared at every other edge). In cycle *t*:
+(``s_core_req & ~s_core_grant``), the held address, enables, write data and
+check code, and a *paused* flag (cleared at every other edge). The held address,
+enables, data and code are data registers (not reset): they are read only while
+the paused flag is set, and every edge that sets it loads them. In cycle *t*:
 
-* *continuation*: paused flag set, ``s_core_req`` high, and address and enables
-  equal to the held ones. The request keeps the held check code, so neither a
-  change of the protection state nor anything else can change a paused request.
-* *hold break*: paused flag set and the request is not a continuation (address
-  or enables changed, or ``s_core_req`` low). ``creq_hold_break`` is high in
-  that cycle.
+* *continuation*: paused flag set, ``s_core_req`` high, address and enables
+  equal to the held ones, and, if the held enables are not zero (a write,
+  whatever the legality of its pattern), the write data equal to the held
+  data. The write data of a paused read is not compared. The request keeps the
+  held check code, so neither a change of the protection state nor anything
+  else can change a paused request.
+* *hold break*: paused flag set and the request is not a continuation (address,
+  enables or a write's data changed, or ``s_core_req`` low).
+  ``creq_hold_break`` is high in that cycle.
 * *first cycle*: ``s_core_req`` high and not a continuation. The code is
   PROTOCOL if this cycle is a hold break or a drop is pending, otherwise the
   classifier's code.
 * a hold break with ``s_core_req`` low sets a *drop pending* flag, which
   charges PROTOCOL to the next cycle with ``s_core_req`` high and is then
   cleared.
+
+A change of a paused write's data is handled exactly like a change of its
+address: the changed request is forwarded in that cycle with enables zero (so
+the changed data never reaches a bank), it is the first cycle of a new request
+whose code is PROTOCOL, and, if it is paused in turn, its continuation keeps
+that code, so the break is charged once.
+
+The data compare sits on the zero-latency core path beside the address compare;
+both compare the port against registers, so the compare adds gate depth in
+parallel with the address compare, not in series with it.
 
 Each request is reported once, by its transaction record at completion (see
 Trace); a request that stays paused is never reported again. A request that is
@@ -660,7 +678,8 @@ also the trace entry format. Bits and the three 32-bit read-out words:
      - fault code (check code; TIMEOUT if aborted without one)
    * - 79:71
      - 2.15:7
-     - wait cycles: watchdog count at completion, saturating at 511
+     - wait cycles: watchdog count at completion (at most TIMEOUT, which the
+       parameter range keeps within the field's 511)
    * - 95:80
      - 2.31:16
      - timestamp: cycle counter bits 15:0 at completion
@@ -762,7 +781,8 @@ and answer OKAY. Unmapped offsets answer DECODE and have no effect.
    * - 0x00
      - ``ID``
      - RO
-     - ``0x4B470001`` ("KG", version 1)
+     - ``0x4B470100``: [31:16] ``0x4B47`` ("KG"), [15:8] major version 1,
+       [7:0] minor version 0 (release 1.0)
    * - 0x01
      - ``CONFIG0``
      - RO
@@ -872,7 +892,7 @@ combinational:
 
 ``kg_watchdog`` (``TIMEOUT``): inputs ``port_req`` (``m_mem_req`` as issued),
 ``port_grant`` (``m_mem_grant``); outputs ``abort_now`` and ``wait_count`` [8:0]
-(the registered count, saturated at 511).
+(the registered count, zero-extended; the TIMEOUT range keeps it within 511).
 
 ``kg_arbiter`` (``ADDR_W``): inputs the checked request (``creq_valid``,
 ``creq_addr``, ``creq_we``, ``creq_we_orig``, ``creq_wdata``, ``creq_code``),
