@@ -1,0 +1,666 @@
+=====================================================
+kite-irqmon interrupt-latency monitor: specification
+=====================================================
+
+.. contents::
+   :local:
+   :depth: 2
+
+Purpose
+=======
+
+kite-irqmon sits beside a Plasma-class core and watches two things: the
+core's interrupt lines and the core side of its memory port (the signals the
+guard sees as ``s_core_req``, ``s_core_addr_next``, ``s_core_we_next`` and
+``s_core_grant``). It drives nothing on that port. For every interrupt it
+measures, to the cycle, how long the core took to answer and how long the
+source stayed asserted after that, keeps per-line and global statistics with
+a latency histogram, and raises an alarm when a latency exceeds a threshold
+or a line is left unanswered.
+
+The Plasma core takes every interrupt at one vector, byte address ``0x3C``
+(*Integration of the Plasma soft-core with the OPB bus*, section 2.5.2: the
+interrupt controller invokes the handler at ``0x0000003C`` when the IRQ status
+and mask registers share a set bit). The answer to an interrupt is therefore
+the first granted read of word address ``VECTOR_ADDR`` (default 15) after the
+line rose.
+
+Block diagram
+=============
+
+::
+
+                  +----------------------------- kite_irqmon ------------------------------+
+                  |                                                                        |
+   mon_req -------+--> vector-fetch decode --- vector_fetch ---+                           |
+   mon_addr ------+    (req & grant & we == 0                  |                           |
+   mon_we --------+     & addr == VECTOR_ADDR)                 v                           |
+   mon_grant -----+                                 +--> ki_line [0] ---+                  |
+                  |                                 +--> ki_line [1] ---+  line events     |
+   irq[IRQ_W-1:0] +---------------------------------+--> ...            +--(answered,      |
+                  |        limit                    +--> ki_line [n-1] -+   withdrawn,     |
+                  |          ^                                          |   unanswered,    |
+                  |          |                                          v   served, times) |
+                  |          |                      ki_stats (statistics, histogram,      |
+                  |          |                        alarm events, first-alarm record,   |
+                  |          |                        cycle stamp)                         |
+                  |          |  threshold, bin width, clear   |   ^ status clear          |
+                  |          |                                v   |                        |
+   s_apb_* <------+--------> ki_regs (APB completer, control, status, read mux) ---------+--> alarm_irq
+                  +------------------------------------------------------------------------+
+
+One clock, ``clk`` (50 MHz), one synchronous active-high reset ``rst``. All
+inputs, the interrupt lines included, are synchronous to ``clk``: a source in
+another clock domain passes through the system's synchronizer before it
+reaches both the core and the monitor, so both see the same cycle.
+
+Parameters
+==========
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - legal range
+     - meaning
+   * - ``IRQ_W``
+     - 4
+     - 1 .. 8
+     - number of interrupt lines watched
+   * - ``ADDR_W``
+     - 30
+     - 4 .. 30
+     - width of ``mon_addr`` (word address, byte-address bits 31..2)
+   * - ``VECTOR_ADDR``
+     - 15
+     - 0 .. 2\ :sup:`ADDR_W` - 1
+     - word address of the interrupt vector (byte address ``0x3C``)
+   * - ``CNT_W``
+     - 16
+     - 4 .. 24
+     - width of every latency, service-time and event counter; they saturate
+
+Derived widths: ``SUM_W = CNT_W + 8`` (latency sum), stamp 32 bits. The
+largest counter value is ``CNT_MAX = 2``\ :sup:`CNT_W` ``- 1``.
+
+A parameter outside its range stops elaboration in ``kite_irqmon``: the check
+instantiates a module that does not exist, named after the parameter
+(``kite_irqmon_IRQ_W_out_of_range``, ``kite_irqmon_ADDR_W_out_of_range``,
+``kite_irqmon_VECTOR_ADDR_out_of_range``, ``kite_irqmon_CNT_W_out_of_range``),
+so every tool stops with that name in its message. The bounds are named
+constants of ``ki_defs.vh``.
+
+Top-level ports
+===============
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock, 50 MHz
+   * - ``rst``
+     - in
+     - 1
+     - synchronous reset, active high
+   * - ``mon_req``
+     - in
+     - 1
+     - core request (the guard's ``s_core_req``)
+   * - ``mon_addr``
+     - in
+     - ``ADDR_W``
+     - core word address (``s_core_addr_next``)
+   * - ``mon_we``
+     - in
+     - 4
+     - core byte enables (``s_core_we_next``); ``0000`` is a read
+   * - ``mon_grant``
+     - in
+     - 1
+     - the core's access completes at the edge ending this cycle
+       (``s_core_grant``); ignored while ``mon_req`` is low
+   * - ``irq``
+     - in
+     - ``IRQ_W``
+     - interrupt lines, active high, synchronous to ``clk``
+   * - ``alarm_irq``
+     - out
+     - 1
+     - registered level: an enabled alarm status bit is set
+   * - ``s_apb_psel``
+     - in
+     - 1
+     - APB select
+   * - ``s_apb_penable``
+     - in
+     - 1
+     - APB enable (access phase)
+   * - ``s_apb_pwrite``
+     - in
+     - 1
+     - APB write
+   * - ``s_apb_paddr``
+     - in
+     - 12
+     - APB byte address; bits 1..0 are ignored
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     - APB write data
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     - APB read data, from a register
+   * - ``s_apb_pready``
+     - out
+     - 1
+     - tied high: zero wait states
+   * - ``s_apb_pslverr``
+     - out
+     - 1
+     - from a register: the access phase of a transfer to an unmapped offset
+
+The ``mon_*`` inputs are observed only; the block has no output towards the
+memory port.
+
+Events
+======
+
+Cycles are numbered by the clock edge that ends them; an input "in cycle *t*"
+is its value sampled at the edge ending *t*. Nothing is observed in a cycle
+with ``rst`` high.
+
+*Vector fetch*, cycle *f*:
+``mon_req & mon_grant & (mon_we == 0) & (mon_addr == VECTOR_ADDR)``.
+Only a granted read counts: a paused fetch counts in the cycle it is granted.
+
+*Rise* of line *i*, cycle *r*: ``irq[i]`` is high in *r* and was low in
+*r - 1*. The previous sample resets to low, so a line that is high in the
+first cycle out of reset rises in that cycle.
+
+*Fall* of line *i*, cycle *d*: ``irq[i]`` is low in *d* and was high in
+*d - 1*.
+
+A data load from the vector address (for example ``lw`` of byte address
+``0x3C``) is a granted read of ``VECTOR_ADDR`` with enables zero: on this port
+it cannot be told from an instruction fetch, and it ends pending measurements
+exactly as a fetch does. Software that wants clean figures does not load from
+the vector. Accesses of another master (the guard's bring-up port) are not on
+the core side and are not seen.
+
+Measurement
+===========
+
+Each line has one measurement state:
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - meaning
+   * - IDLE
+     - no measurement; the line is low (or rises in this cycle)
+   * - WAIT
+     - the line rose and waits for a vector fetch: the line is *pending*
+   * - SERVE
+     - the fetch came; the service time runs until the line falls
+   * - OVERDUE
+     - the line waited past the limit; nothing more is measured until it falls
+
+Latency. A line that rises in cycle *r* and is answered by a vector fetch in
+cycle *f* has latency ``L = f - r``. A fetch in the cycle of the rise (*f* =
+*r*) does not answer that line: the core could not have reacted to it; the
+next fetch does. So ``L`` is at least 1. One fetch answers every pending line
+at once, each with its own latency.
+
+Service time. A line answered in cycle *f* that falls in cycle *d* has service
+time ``S = d - f`` (at least 1), saturated at ``CNT_MAX``. A line held high
+through further fetches stays in SERVE: later fetches do not restart its
+service time.
+
+Withdrawn. A pending line that falls before a fetch answers it is counted as
+withdrawn; a line that is low in the cycle of a fetch has fallen in that
+cycle and is withdrawn, not answered. A line that falls one cycle before the
+fetch is therefore withdrawn and the fetch answers nothing for it.
+
+Unanswered. ``LIMIT`` (register) bounds the wait. A line is unanswered in the
+first cycle *t* in which it is still high, is not answered in *t*, and
+``t - r >= LIMIT``; it is counted once in the UNANSWERED counter, raises the
+UNANSWERED alarm with latency field ``t - r``, and moves to OVERDUE. A fetch
+in cycle ``r + LIMIT`` still answers (``L = LIMIT``); with ``LIMIT`` 0 every
+rise is unanswered in its own cycle. An OVERDUE line ignores fetches: no
+latency and no service time are recorded for it; its fall returns it to IDLE
+and counts nothing. Lowering ``LIMIT`` below a running wait makes that line
+unanswered in the next cycle; a fetch in that cycle does not answer it, since
+``t - r > LIMIT``.
+
+Rises and restarts. A rise always follows a fall, and the fall has already
+ended the line's previous measurement (withdrawn, served or overdue), so every
+rise starts a new measurement; a line low for a single cycle between two
+services gives two measurements.
+
+Per line, in each cycle *t*, the first matching row applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - condition in cycle *t*
+     - event
+     - next state
+   * - IDLE
+     - ``irq[i]`` high (a rise), ``LIMIT`` 0
+     - unanswered, wait 0
+     - OVERDUE
+   * - IDLE
+     - ``irq[i]`` high (a rise)
+     - start, wait count 1 in *t + 1*
+     - WAIT
+   * - WAIT
+     - ``irq[i]`` low
+     - withdrawn
+     - IDLE
+   * - WAIT
+     - vector fetch and ``t - r <= LIMIT``
+     - answered, ``L = t - r``
+     - SERVE
+   * - WAIT
+     - ``t - r >= LIMIT``
+     - unanswered, wait ``t - r``
+     - OVERDUE
+   * - SERVE
+     - ``irq[i]`` low
+     - served, ``S = min(t - f, CNT_MAX)``
+     - IDLE
+   * - OVERDUE
+     - ``irq[i]`` low
+     - none
+     - IDLE
+
+The wait count ``t - r`` never exceeds ``LIMIT``, so it never saturates. The
+service count saturates at ``CNT_MAX``.
+
+Example: the line rises in cycle 10, the fetch of ``0x3C`` is paused in
+cycle 14 and granted in cycle 15, the handler clears the source and the line
+is low from cycle 40: ``L = 5``, ``S = 25``::
+
+   cycle        9   10   11  ...  14   15   16  ...  39   40
+   irq[i]      ____/^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^\____
+   mon_addr                        <15 ><15 >
+   mon_grant                       ____/^^^^\
+   state       IDLE IDLE WAIT ... WAIT WAIT SERVE ... SERVE IDLE
+   wait count             1   ...   4    5
+
+Statistics
+==========
+
+Recorded at the edge ending the event cycle, visible from the next cycle.
+Several lines answered by one fetch are recorded together; where a single
+register takes one value (LAST, SERVICE_LAST), the highest-numbered line of
+that cycle gives it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - statistic
+     - width
+     - update
+     - reset / clear value
+   * - LINE_COUNT[i]
+     - ``CNT_W``
+     - +1 per answered latency of line *i*, saturating at ``CNT_MAX``
+     - 0
+   * - LINE_MAX[i]
+     - ``CNT_W``
+     - largest latency of line *i*
+     - 0
+   * - LAST
+     - ``CNT_W``
+     - latency of the last answered line
+     - 0
+   * - MIN
+     - ``CNT_W``
+     - smallest latency
+     - ``CNT_MAX`` (also while COUNT is 0)
+   * - MAX
+     - ``CNT_W``
+     - largest latency
+     - 0
+   * - SUM
+     - ``SUM_W``
+     - + every latency, saturating at 2\ :sup:`SUM_W` - 1
+     - 0
+   * - COUNT
+     - ``CNT_W``
+     - + number of answered lines, saturating
+     - 0
+   * - SERVICE_LAST
+     - ``CNT_W``
+     - service time of the last served line
+     - 0
+   * - SERVICE_MAX
+     - ``CNT_W``
+     - largest service time
+     - 0
+   * - WITHDRAWN
+     - ``CNT_W``
+     - + number of withdrawn lines, saturating
+     - 0
+   * - UNANSWERED
+     - ``CNT_W``
+     - + number of unanswered lines, saturating
+     - 0
+   * - HIST[b], b = 0..7
+     - ``CNT_W``
+     - + number of answered latencies in bin *b*, saturating
+     - 0
+
+Histogram. With bin width ``W`` (register BIN_WIDTH), a latency ``L`` falls in
+bin ``b`` = the number of *k* in 1..7 with ``L >= k * W``. So bin *b* < 7
+covers ``b*W`` .. ``(b+1)*W - 1`` (bin 0 starts at latency 1 in practice),
+bin 7 is open: ``7*W`` and above. ``W`` = 0 puts every latency in bin 7.
+The products ``k * W`` are formed at full width (``CNT_W + 3`` bits), so no
+edge wraps.
+While nothing saturates, the bins add up to COUNT.
+
+Clear. Writing 1 to CMD.CLEAR_STATS sets every statistic of the table to its
+clear value at the edge ending that write's access phase; an event of that
+same cycle is not recorded (the clear wins). It does not touch the line
+states and wait or service counts (measurements in flight continue and are
+recorded when they end), the control registers, STATUS, the first-alarm record
+or the stamp.
+
+Alarm
+=====
+
+Alarm events, per line and cycle:
+
+* LATENCY: an answered latency ``L > THRESHOLD`` (strictly greater; a latency
+  equal to the threshold raises nothing);
+* UNANSWERED: the unanswered event above.
+
+An event sets its STATUS bit (sticky, write-one-to-clear). If a STATUS bit is
+written one in the cycle its event recurs, the bit stays set (set wins).
+
+First-alarm record (FIRST_INFO, FIRST_LATENCY, FIRST_STAMP, and STATUS.RECORD
+as its valid bit): captured by an alarm event while STATUS.RECORD is 0, or in
+the cycle STATUS.RECORD is written one (the new event wins over the clear).
+It holds the line number, the kind (latency or unanswered), the latency (``L``,
+or the wait ``t - r`` of an unanswered line) and the cycle stamp of the event
+cycle. Several lines with events in one cycle: the lowest-numbered line is
+recorded. Writing one to STATUS.RECORD without a new event clears the record
+to zero.
+
+Cycle stamp: a free-running 32-bit counter, 0 in the first cycle out of reset,
++1 every cycle, wrapping (it is a clock, not a statistic). STAMP reads it.
+
+``alarm_irq`` in cycle *t + 1* = CTRL.ALARM_EN and (STATUS.LATENCY or
+STATUS.UNANSWERED), both as registered in cycle *t*: one flop after the status.
+The status bits are set whether or not ALARM_EN is set, so software can poll.
+
+Register map
+============
+
+APB completer, zero wait states. Transfer timing: in the setup phase (cycle
+*s*, ``psel & ~penable``) the block registers ``s_apb_prdata`` (for a read: the
+addressed register's value in cycle *s*; zero for a write) and
+``s_apb_pslverr`` (the offset is unmapped); both are zero in every cycle that
+does not follow a setup phase. In the access phase (cycle *s + 1*,
+``psel & penable``) a write takes effect at the edge ending that cycle, and
+its value is visible from *s + 2*; any cycle with ``psel & penable & pwrite``
+and ``rst`` low writes. ``s_apb_pready`` is always high. Writes to
+an unmapped offset are ignored and answered with PSLVERR; writes to read-only
+fields and bits are ignored. Bits above a field's width read as zero.
+
+::
+
+   cycle          s      s+1    s+2
+   s_apb_psel    _/^^^^^^^^^^^^^\____
+   s_apb_penable ________/^^^^^^\____
+   s_apb_paddr    < A    < A    >
+   s_apb_prdata   0      < R(A,s)> 0
+   s_apb_pslverr  0      <unmapped(A)> 0
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields
+     - reset
+   * - 0x000
+     - ID
+     - RO
+     - [31:16] block code ``0x4B49`` ("KI"), [15:8] major 0, [7:0] minor 1
+     - ``0x4B490001``
+   * - 0x004
+     - CONFIG
+     - RO
+     - [3:0] ``IRQ_W``, [12:8] ``CNT_W``
+     - parameters
+   * - 0x008
+     - CTRL
+     - RW
+     - [0] ALARM_EN
+     - 0
+   * - 0x00C
+     - STATUS
+     - W1C / RO
+     - [0] LATENCY (W1C), [1] UNANSWERED (W1C), [2] RECORD (W1C),
+       [15:8] PENDING (RO: line *i* in WAIT, bit 8 + *i*)
+     - 0
+   * - 0x010
+     - CMD
+     - WO
+     - [0] CLEAR_STATS: write 1 to clear the statistics; reads 0
+     - 0
+   * - 0x014
+     - LIMIT
+     - RW
+     - [CNT_W-1:0] unanswered limit in cycles
+     - ``CNT_MAX``
+   * - 0x018
+     - THRESHOLD
+     - RW
+     - [CNT_W-1:0] latency alarm threshold
+     - ``CNT_MAX``
+   * - 0x01C
+     - BIN_WIDTH
+     - RW
+     - [CNT_W-1:0] histogram bin width
+     - 8
+   * - 0x020
+     - STAMP
+     - RO
+     - [31:0] cycle stamp
+     - 0
+   * - 0x024
+     - LAST
+     - RO
+     - [CNT_W-1:0]
+     - 0
+   * - 0x028
+     - MIN
+     - RO
+     - [CNT_W-1:0]
+     - ``CNT_MAX``
+   * - 0x02C
+     - MAX
+     - RO
+     - [CNT_W-1:0]
+     - 0
+   * - 0x030
+     - SUM
+     - RO
+     - [SUM_W-1:0]
+     - 0
+   * - 0x034
+     - COUNT
+     - RO
+     - [CNT_W-1:0]
+     - 0
+   * - 0x038
+     - SERVICE_LAST
+     - RO
+     - [CNT_W-1:0]
+     - 0
+   * - 0x03C
+     - SERVICE_MAX
+     - RO
+     - [CNT_W-1:0]
+     - 0
+   * - 0x040
+     - WITHDRAWN
+     - RO
+     - [CNT_W-1:0]
+     - 0
+   * - 0x044
+     - UNANSWERED
+     - RO
+     - [CNT_W-1:0]
+     - 0
+   * - 0x048
+     - FIRST_INFO
+     - RO
+     - [2:0] line, [8] kind (0 latency, 1 unanswered)
+     - 0
+   * - 0x04C
+     - FIRST_LATENCY
+     - RO
+     - [CNT_W-1:0]
+     - 0
+   * - 0x050
+     - FIRST_STAMP
+     - RO
+     - [31:0]
+     - 0
+   * - 0x060 + 4 *b*
+     - HIST[b], b = 0..7
+     - RO
+     - [CNT_W-1:0]
+     - 0
+   * - 0x080 + 8 *i*
+     - LINE_COUNT[i], i = 0..7
+     - RO
+     - [CNT_W-1:0]
+     - 0
+   * - 0x084 + 8 *i*
+     - LINE_MAX[i], i = 0..7
+     - RO
+     - [CNT_W-1:0]
+     - 0
+
+Offsets 0x054 to 0x05C and 0x0C0 to 0xFFC are unmapped (PSLVERR, read data
+zero). The per-line registers of lines ``IRQ_W`` .. 7 are mapped, read as zero
+and ignore writes, so software has one map for every build. The statistics
+registers (LAST .. UNANSWERED, HIST, LINE_*) are read-only; CMD.CLEAR_STATS
+clears them.
+
+Units
+=====
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - parameters
+     - ports
+     - function
+   * - ``ki_line``
+     - ``CNT_W``
+     - in: ``clk``, ``rst``, ``irq_line``, ``vector_fetch``, ``limit``
+       [CNT_W]; out: ``pending``, ``ev_answered``, ``ev_withdrawn``,
+       ``ev_unanswered``, ``ev_served``, ``ev_latency`` [CNT_W],
+       ``ev_service`` [CNT_W]
+     - one line: previous sample, state register, wait/service counter; the
+       ``ev_*`` outputs describe this cycle's event (from the state and the
+       inputs), ``ev_latency`` is ``L`` or the unanswered wait
+   * - ``ki_stats``
+     - ``IRQ_W``, ``CNT_W``
+     - in: ``clk``, ``rst``, the ``ev_*`` vectors of all lines (latencies
+       packed, line *i* at bits ``i*CNT_W``), ``threshold``, ``bin_width``,
+       ``clear_stats``, ``record_clear``; out: every statistic, the alarm
+       events ``alarm_latency``, ``alarm_unanswered``, the record fields and
+       valid bit, the stamp
+     - statistics, histogram, alarm events, first-alarm record, cycle stamp
+   * - ``ki_regs``
+     - ``IRQ_W``, ``CNT_W``
+     - in: ``clk``, ``rst``, APB inputs, statistics, record, stamp, pending,
+       alarm events; out: ``s_apb_prdata``, ``s_apb_pready``,
+       ``s_apb_pslverr``, ``limit``, ``threshold``, ``bin_width``,
+       ``clear_stats``, ``record_clear``, ``alarm_irq``
+     - APB completer, CTRL and STATUS, read multiplexer, ``alarm_irq`` flop
+   * - ``kite_irqmon``
+     - all
+     - the top-level ports
+     - parameter checks, vector-fetch decode, instances
+
+Internal port names may be refined by the RTL; the top-level ports may not.
+Constants (offsets, field positions, state codes, ID, parameter bounds, reset
+values) are in ``rtl/kite_irqmon/ki_defs.vh``, included in each module after
+its port list.
+
+Bound checkers
+==============
+
+Bound SystemVerilog checkers in ``rtl/kite_irqmon/sva/`` (concurrent
+properties, reset-qualified):
+
+* every pending line has a running measurement: a line in WAIT was high in
+  the cycle before, its wait count is at least 1 and grows by one in every
+  cycle it stays in WAIT;
+* a measurement ends only at a vector fetch, a fall, or the limit: WAIT to
+  SERVE only with ``vector_fetch``, WAIT or SERVE or OVERDUE to IDLE only with
+  the line low, WAIT to OVERDUE only with the wait at ``LIMIT`` or above;
+* counters never wrap: each statistic counter, SUM and the service counter
+  are never followed by a smaller value except at reset or a clear;
+* alarm: ``alarm_irq`` high implies an alarm status bit was set in the cycle
+  before; the first-alarm record never changes while valid except on its
+  clear;
+* APB: ``s_apb_pready`` high; ``s_apb_prdata`` and ``s_apb_pslverr`` zero
+  outside an access phase; the requester keeps ``paddr``, ``pwrite`` and
+  ``pwdata`` stable from setup to access phase (checked as an assumption on
+  the environment).
+
+Reset, idle and timing
+======================
+
+Every flop has a synchronous reset: after one cycle with ``rst`` high every
+register holds its reset value, every line is IDLE and the previous samples
+are low, whatever the initial state. Outputs are flops: in the reset cycle
+itself they still show their previous value, from the next cycle their reset
+value (``alarm_irq`` 0, ``s_apb_prdata`` 0, ``s_apb_pslverr`` 0).
+
+No output depends combinationally on an input (``s_apb_pready`` is a
+constant), so the block adds no feed-through path; input-to-flop paths have
+the 14 ns left after the 6 ns input delay at 50 MHz. Everything fits in flops
+(about 1,000 with the defaults and eight lines).
+
+Targets
+=======
+
+``make test-kite_irqmon`` measures these and fails when one is missed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - figure
+   * - measured latency and service time equal to the harness's own event log
+     - every interrupt, at least 10,000 interrupts
+   * - histogram total
+     - equals COUNT
+   * - alarm
+     - every latency above THRESHOLD raises it, none at or below
+   * - reference model against the design
+     - every output, every cycle
+   * - reset from random initial state
+     - reset values one cycle after ``rst``
