@@ -220,11 +220,14 @@ does so after its TIMEOUT); a master that changes its request while paused is
 forwarded as it is (the guard upstream checks the hold rule, the scrubber does
 not repair it).
 
-On ``m_ram_*`` the scrubber keeps owner, address, enables and write data of an
-un-granted request stable until the grant, with one exception: when the master
-owns an un-granted request and withdraws it (``s_mem_req`` low),
-``m_ram_req`` is low in that same cycle and nothing else is presented in it.
-A reset cancels whatever is un-granted.
+On ``m_ram_*`` the scrubber keeps owner, address and enables of an un-granted
+request stable until the grant, and for a write its write data too, with one
+exception: when the master owns an un-granted request and withdraws it
+(``s_mem_req`` low), ``m_ram_req`` is low in that same cycle and nothing else
+is presented in it. A reset cancels whatever is un-granted. (The write data of
+a read follows ``s_mem_wdata``, and an APB write of INJECT while a write is
+un-granted changes the errors that write takes: software arms an injection
+before the write.)
 
 SECDED code
 ===========
@@ -821,7 +824,8 @@ Bound SystemVerilog checkers in ``rtl/kite_scrub/sva/`` (concurrent
 properties, reset-qualified):
 
 * RAM port: a request un-granted in *t-1* is in *t* the same request (address,
-  enables, write data) from the same owner, unless the owner is MASTER and
+  enables, and for a write the write data unless INJECT was written) from the
+  same owner, unless the owner is MASTER and
   ``s_mem_req`` is low in *t* (then ``m_ram_req`` is low) or the master broke
   its own hold rule; ``m_ram_we`` is zero whenever ``m_ram_req`` is low;
 * master port: ``s_mem_grant`` implies ``s_mem_req`` and ``m_ram_grant`` and
