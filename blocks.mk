@@ -4,7 +4,7 @@
 # and flow/<b>/ (config.mk, constraint.sdc). A block joins BLOCKS once its RTL lands.
 BLOCKS ?=
 
-BLOCK_INCLUDES = -Irtl/$(1) -Irtl/common
+BLOCK_INCLUDES = -Irtl/$(1) $(if $(wildcard rtl/common),-Irtl/common)
 
 define BLOCK_RULES
 .PHONY: lint-$(1) elab-$(1) test-$(1) synth-$(1)
@@ -23,7 +23,7 @@ lint-$(1):
 
 elab-$(1):
 	@mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp KG_ELAB_TOP=$(1) KG_ELAB_LIST=rtl/$(1)/$(1).f KG_ELAB_INCLUDES="rtl/$(1) rtl/common" \
+	TMPDIR=/tmp KG_ELAB_TOP=$(1) KG_ELAB_LIST=rtl/$(1)/$(1).f KG_ELAB_INCLUDES="rtl/$(1) $(wildcard rtl/common)" \
 		$(YOSYS) -q -l $(BUILD)/elab/$(1).log -c scripts/elab.tcl
 
 # The stock flow through floorplan, then per-corner timing of the floorplan
