@@ -1,0 +1,29 @@
+# OpenROAD flow settings for kite_lockstep on sky130hd; run through
+# `make synth-kite_lockstep`, which sets KG_ROOT to the repository.
+export DESIGN_NAME = kite_lockstep
+export DESIGN_NICKNAME = kite_lockstep
+export PLATFORM = sky130hd
+
+export VERILOG_FILES = $(addprefix $(KG_ROOT)/,$(shell cat $(KG_ROOT)/rtl/kite_lockstep/kite_lockstep.f))
+export VERILOG_INCLUDE_DIRS = $(KG_ROOT)/rtl/kite_lockstep $(KG_ROOT)/rtl/common
+export SDC_FILE = $(KG_ROOT)/flow/kite_lockstep/constraint.sdc
+
+# DELAY 0 is the timing corner of the block: pri_in reaches shd_in as a wire
+# and both cores' outputs enter the compare straight from the ports. A larger
+# DELAY only adds delay-line flops between ports and flops; KL_SYNTH_DELAY
+# selects it for a size figure.
+KL_SYNTH_DELAY ?= 0
+export VERILOG_TOP_PARAMS = DELAY $(KL_SYNTH_DELAY)
+
+export SYNTH_HDL_FRONTEND = slang
+# Without -noabc the platform's adders become slow ripple chains.
+export SYNTH_ARGS = -noabc
+
+# Slow and fast sign-off corners.
+export CORNERS = slow fast
+export SLOW_LIB_FILES = $(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib/sky130_fd_sc_hd__ss_100C_1v60.lib
+export FAST_LIB_FILES = $(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib/sky130_fd_sc_hd__ff_n40C_1v95.lib
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+export TNS_END_PERCENT = 100
