@@ -664,3 +664,74 @@ Targets
      - every output, every cycle
    * - reset from random initial state
      - reset values one cycle after ``rst``
+
+Verification
+============
+
+The reference model (``tests/kite_irqmon/ki_model.*``) is written from this
+specification. The bench runs it beside the design on the same inputs and
+compares ``alarm_irq``, ``s_apb_prdata``, ``s_apb_pready`` and
+``s_apb_pslverr`` in every cycle after the first reset; every run starts from
+random initial state. Three builds: the defaults; ``IRQ_W`` 8 with ``CNT_W``
+20; and ``IRQ_W`` 3, ``CNT_W`` 4, ``ADDR_W`` 12, ``VECTOR_ADDR`` 5, whose
+counters saturate within a short test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - shows
+   * - ``irq_reset_values``
+     - every register at its reset value one cycle after reset, after
+       arbitrary activity
+   * - ``irq_apb_map``
+     - PSLVERR exactly on the unmapped offsets, field widths, read-only
+       registers, byte-address bits ignored
+   * - ``irq_same_cycle_fetch``
+     - a fetch in the cycle of the rise does not answer; the next does
+   * - ``irq_two_lines_together``
+     - one fetch answers several lines; LAST from the highest line
+   * - ``irq_withdrawn``
+     - falls one cycle before and in the cycle of the fetch, one-cycle
+       pulses, a rise after a one-cycle gap
+   * - ``irq_unanswered``
+     - unanswered at the limit, ``alarm_irq`` timing, late fetch and fall
+       ignored, fetch at the limit answers, ``LIMIT`` 0, ALARM_EN
+   * - ``irq_vector_load``, ``irq_vector_load_core``
+     - a granted read of the vector with enables zero answers, a load
+       instruction included; a write, a paused read or another word does not
+   * - ``irq_clear_stats``
+     - the clear keeps measurements in flight, status and record; a clear
+       together with a fetch wins
+   * - ``irq_alarm_threshold``
+     - at the threshold no alarm, above it an alarm and the record; set wins
+       over a clear; lowest line recorded
+   * - ``irq_histogram``
+     - bin edges for widths 5, 0, 1 and the largest width
+   * - ``irq_saturation``
+     - every counter and SUM saturate (small build)
+   * - ``irq_reset_in_operation``
+     - reset while a line waits; a line high out of reset rises then
+   * - ``irq_random_1``, ``irq_random_2``
+     - random inputs, register traffic and resets against the model
+   * - ``irq_gcd_zero_wait``, ``irq_gcd_random_wait``
+     - the GCD routine on the MIPS-I model with interrupt entry, random
+       interrupts on every line, zero-wait and random-wait memory: at least
+       10,000 interrupts, each latency and service time equal to the
+       harness's own event log; register reads against the log; histogram
+       total equal to COUNT; the alarm status set in each read window with a
+       latency above THRESHOLD and clear in each without
+   * - ``irq_gcd_masked``
+     - the same with every line masked at the controller: unanswered lines
+   * - ``irq_param_checks``
+     - each out-of-range parameter stops elaboration with its module name;
+       each bound elaborates
+
+The MIPS-I model enters an interrupt as the Plasma core does (*Integration of
+the Plasma soft-core with the OPB bus*, section 2.5.2: handler at ``0x3C``,
+return to the interrupted instruction): the enable bit of the status register
+clears, EPC takes the address of the next instruction outside a branch delay
+slot, and the handler returns with ``jr`` to EPC, re-enabling interrupts in
+the delay slot. The handler uses ``$k0`` and ``$k1``, the registers kept for
+interrupts (*Plasma processor laboratory guide: GCD experiment*, section 2).
+Not tested: the 32-bit stamp wrapping (2\ :sup:`32` cycles).

@@ -1,4 +1,5 @@
-// MIPS-I subset (the GCD routine's instructions), big-endian, with load and branch delay slots.
+// MIPS-I subset (the GCD routine's instructions), big-endian, with load and branch delay slots,
+// and the Plasma core's interrupt entry (jr, mfc0 and mtc0 for the handler's return).
 #include "mips_iss.h"
 
 #include <fstream>
@@ -41,7 +42,23 @@ void MipsIss::reset() {
     branch_pending_ = false;
     load_pending_reg_ = 0;
     has_next_data_ = false;
+    next_in_delay_slot_ = false;
+    cp0_status_ = 0;
+    cp0_epc_ = 0;
     issue_fetch();
+}
+
+// The interrupted instruction is re-executed after the handler returns to EPC
+// (Integration of the Plasma soft-core with the OPB bus, section 2.5.2). A fetch
+// already granted behind it is discarded; a granted load still completes.
+void MipsIss::take_interrupt(uint32_t pc) {
+    cp0_epc_ = pc;
+    cp0_status_ &= ~1u;
+    ++interrupts_taken_;
+    if (inflight_.kind == Kind::kFetch) inflight_ = Access();
+    fetch_pc_ = kInterruptVector;
+    branch_pending_ = false;
+    has_next_data_ = false;
 }
 
 void MipsIss::fail(const std::string& why) {
@@ -91,7 +108,11 @@ void MipsIss::edge(bool granted, uint32_t rdata) {
     has_next_data_ = false;
     if (ibuf_valid_) {
         ibuf_valid_ = false;
-        execute(ibuf_, ibuf_pc_);
+        if (interrupt_ && (cp0_status_ & 1u) && !next_in_delay_slot_) {
+            take_interrupt(ibuf_pc_);
+        } else {
+            execute(ibuf_, ibuf_pc_);
+        }
     }
     if (has_next_data_) {
         current_ = next_data_;
@@ -103,6 +124,7 @@ void MipsIss::edge(bool granted, uint32_t rdata) {
 void MipsIss::execute(uint32_t instr, uint32_t pc) {
     last_pc_ = pc;
     ++executed_;
+    next_in_delay_slot_ = false;
     const uint32_t opcode = instr >> 26;
     const int rs = (instr >> 21) & 31;
     const int rt = (instr >> 16) & 31;
@@ -119,9 +141,7 @@ void MipsIss::execute(uint32_t instr, uint32_t pc) {
     auto write = [&](int index, uint32_t value) {
         if (index != 0) regs_[index] = value;
     };
-    auto branch = [&](bool taken) {
-        if (!taken) return;
-        const uint32_t target = pc + 4 + (simm << 2);
+    auto jump_to = [&](uint32_t target) {
         if (fetch_pc_ == pc + 4) {
             branch_pending_ = true;
             branch_slot_pc_ = pc + 4;
@@ -129,6 +149,10 @@ void MipsIss::execute(uint32_t instr, uint32_t pc) {
         } else {
             fetch_pc_ = target;   // the delay slot is already fetched
         }
+    };
+    auto branch = [&](bool taken) {
+        next_in_delay_slot_ = true;
+        if (taken) jump_to(pc + 4 + (simm << 2));
     };
     auto data_access = [&](Kind kind, int size, bool sign) {
         next_data_ = Access();
@@ -168,6 +192,10 @@ void MipsIss::execute(uint32_t instr, uint32_t pc) {
         case 0x23: write(rd, read(rs) - read(rt)); break;                // subu
         case 0x25: write(rd, read(rs) | read(rt)); break;                // or
         case 0x2b: write(rd, read(rs) < read(rt) ? 1 : 0); break;        // sltu
+        case 0x08:                                                       // jr
+            next_in_delay_slot_ = true;
+            jump_to(read(rs));
+            break;
         default: fail("unknown special instruction");
         }
         return;
@@ -186,6 +214,17 @@ void MipsIss::execute(uint32_t instr, uint32_t pc) {
     case 0x28: data_access(Kind::kStore, 1, false); break;               // sb
     case 0x29: data_access(Kind::kStore, 2, false); break;               // sh
     case 0x2b: data_access(Kind::kStore, 4, false); break;               // sw
+    case 0x10:                                                           // mfc0, mtc0
+        if (rs == 0 && rd == 12) {
+            write(rt, cp0_status_);
+        } else if (rs == 0 && rd == 14) {
+            write(rt, cp0_epc_);
+        } else if (rs == 4 && rd == 12) {
+            cp0_status_ = read(rt) & 1u;
+        } else {
+            fail("unknown coprocessor 0 access");
+        }
+        break;
     default: fail("unknown instruction");
     }
 }

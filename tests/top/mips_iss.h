@@ -37,6 +37,17 @@ public:
     uint64_t executed() const { return executed_; }
     const std::string& error() const { return error_; }
 
+    // Interrupt entry as the Plasma core takes it: while the interrupt input is high and
+    // the status register's enable bit (coprocessor 0 register 12, bit 0) is set, the
+    // next instruction outside a branch delay slot is not executed; its address goes to
+    // EPC (coprocessor 0 register 14), the enable bit clears and fetch restarts at the
+    // vector. The input stays low unless a harness drives it, so nothing changes then.
+    static constexpr uint32_t kInterruptVector = 0x3C;
+    void set_interrupt(bool level) { interrupt_ = level; }
+    bool interrupts_enabled() const { return (cp0_status_ & 1u) != 0; }
+    uint32_t epc() const { return cp0_epc_; }
+    uint64_t interrupts_taken() const { return interrupts_taken_; }
+
 private:
     enum class Kind { kNone, kFetch, kLoad, kStore };
     struct Access {
@@ -47,6 +58,7 @@ private:
         bool sign = false;
     };
     void execute(uint32_t instr, uint32_t pc);
+    void take_interrupt(uint32_t pc);
     void issue_fetch();
     void fail(const std::string& why);
 
@@ -68,6 +80,11 @@ private:
     uint32_t last_pc_ = 0;
     uint64_t executed_ = 0;
     std::string error_;
+    bool interrupt_ = false;
+    bool next_in_delay_slot_ = false;   // the last executed instruction was a branch or jump
+    uint32_t cp0_status_ = 0;
+    uint32_t cp0_epc_ = 0;
+    uint64_t interrupts_taken_ = 0;
 };
 
 }  // namespace tb
