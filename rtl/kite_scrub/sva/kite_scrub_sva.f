@@ -1,0 +1,2 @@
+rtl/kite_scrub/sva/ks_mem_port_sva.sv
+rtl/kite_scrub/sva/ks_apb_sva.sv
