@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 # Mutation run: applies each one-line fault of the table to its own copy of the
-# tree, builds and runs the table's test there, and prints killed or survived.
-# An unmutated copy runs every test of the table alongside and must pass.
+# tree, runs the mutant's unit test and the whole default top-level harness there,
+# and compares both verdicts with the table. An unmutated copy must pass both.
 import argparse
 import concurrent.futures
 import csv
@@ -10,32 +10,28 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 from pathlib import Path
 
-TREE = ["rtl", "tests", "Makefile"]
+# What a copy needs to build and run every test: the Makefile includes blocks.mk.
+TREE = ["rtl", "tests", "Makefile", "blocks.mk"]
+COLUMNS = ["id", "rank", "file", "line", "old", "new", "class", "unit_test", "unit_verdict", "top_verdict", "proof"]
 CLASSES = {"control": 15, "data": 15}
 MAX_WAIVED = 2
+TOP_BINARY = "build/top/Vtop"
 
 
 def read_table(path):
     lines = [line for line in Path(path).read_text().splitlines() if line and not line.startswith("#")]
     rows = list(csv.DictReader(lines, delimiter="\t", quoting=csv.QUOTE_NONE))
     for row in rows:
-        if None in row.values() or None in row:
-            sys.exit(f"mutants: malformed row {row}")
+        if None in row.values() or None in row or list(row) != COLUMNS:
+            sys.exit(f"mutants: FAIL: malformed row {row}")
+        if row["unit_verdict"] not in ("killed", "missed"):
+            sys.exit(f"mutants: FAIL: {row['id']}: unit_verdict is neither killed nor missed")
+        if row["top_verdict"] != "killed" and not row["top_verdict"].startswith("missed: "):
+            sys.exit(f"mutants: FAIL: {row['id']}: top_verdict is neither killed nor 'missed: <reason>'")
     return rows
-
-
-def builds(work, target):
-    # The test target's prerequisites (its simulation binaries), from make's own database,
-    # so that a build is told apart from the run: a mutant that does not build is no kill.
-    database = subprocess.run(["make", "-C", str(work), "-pq", "BUILD=build", target],
-                              capture_output=True, text=True).stdout
-    lines = database.splitlines()
-    for previous, line in zip([""] + lines, lines):
-        if line.startswith(target + ":") and previous != "# Not a target:":
-            return line.split(":", 1)[1].replace("|", " ").split()
-    raise RuntimeError(f"make has no rule for {target}")
 
 
 def copy_tree(source, work):
@@ -50,7 +46,8 @@ def apply(work, row):
     lines = path.read_text().split("\n")
     site = int(row["line"]) - 1
     if not (0 <= site < len(lines)) or row["old"] not in lines[site]:
-        holders = [i for i, text in enumerate(lines) if row["old"] in text]
+        # The RTL has moved since the draw: the one line that holds the old text.
+        holders = [index for index, text in enumerate(lines) if row["old"] in text]
         if len(holders) != 1:
             raise RuntimeError(f"old text on {len(holders)} lines of {row['file']}, not on line {row['line']}")
         site = holders[0]
@@ -61,13 +58,13 @@ def apply(work, row):
     return site + 1
 
 
-def make(work, goals, log, timeout):
-    command = ["make", "-C", str(work), "BUILD=build", "JOBS=1"] + goals
+def execute(command, cwd, log, timeout):
+    # Exit status, or None on a time-out. Own process group, so that a time-out
+    # also stops whatever the command started.
     with open(log, "a") as out:
         out.write("$ " + " ".join(command) + "\n")
         out.flush()
-        # Own process group, so that a time-out also stops the test that make started.
-        process = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
+        process = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
         try:
             return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -77,49 +74,118 @@ def make(work, goals, log, timeout):
             return None
 
 
-def run(work, target, log, timeout):
-    # "pass", "fail" (the test failed), "build-error" or "time-out" (neither is a kill).
-    log.unlink(missing_ok=True)
-    try:
-        goals = builds(work, target)
-    except RuntimeError as error:
-        log.write_text(f"{error}\n")
-        return "build-error"
-    status = make(work, goals, log, timeout) if goals else 0
+def make(work, goals, log, timeout):
+    return execute(["make", "-C", str(work), "BUILD=build", "JOBS=1"] + goals, None, log, timeout)
+
+
+def make_value(work, name):
+    # A variable of the copy's own make files, printed by the fragment's helper target.
+    result = subprocess.run(["make", "-s", "-C", str(work), "BUILD=build", f"mutants-print-{name}"],
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        raise RuntimeError(f"make cannot print {name}: {result.stderr.strip()}")
+    return result.stdout.split()
+
+
+def prerequisites(work, target):
+    # The test target's simulation binaries, from make's own database, so that a
+    # build is told apart from the run: a mutant that does not build is no kill.
+    database = subprocess.run(["make", "-C", str(work), "-pq", "BUILD=build", target],
+                              capture_output=True, text=True).stdout
+    lines = database.splitlines()
+    for previous, line in zip([""] + lines, lines):
+        if line.startswith(target + ":") and previous != "# Not a target:":
+            return line.split(":", 1)[1].replace("|", " ").split()
+    raise RuntimeError(f"make has no rule for {target}")
+
+
+def run_unit(work, targets, log, timeout):
+    # "killed by <target>", "pass", "build-error" or "time-out" (neither is a kill).
+    others = []
+    for target in targets:
+        try:
+            goals = prerequisites(work, target)
+        except RuntimeError as error:
+            with open(log, "a") as out:
+                out.write(f"{error}\n")
+            others.append("build-error")
+            continue
+        status = make(work, goals, log, timeout) if goals else 0
+        if status != 0:
+            others.append("time-out" if status is None else "build-error")
+            continue
+        status = make(work, [target], log, timeout)
+        if status is None:
+            others.append("time-out")
+        elif status != 0:
+            return f"killed by {target}"
+    return others[0] if others else "pass"
+
+
+def run_top(work, log, timeout, test_timeout):
+    # Every test the default build lists, less the known-issue tests, in listed
+    # order; stops at the first failing test. A test's time-out is no kill.
+    status = make(work, [TOP_BINARY], log, timeout)
     if status != 0:
         return "time-out" if status is None else "build-error"
-    status = make(work, [target], log, timeout)
-    if status is None:
-        return "time-out"
-    return "fail" if status != 0 else "pass"
+    try:
+        known = set(make_value(work, "TOP_KNOWN_ISSUES"))
+        run_args = make_value(work, "TOP_RUN_ARGS")
+    except RuntimeError as error:
+        with open(log, "a") as out:
+            out.write(f"{error}\n")
+        return "build-error"
+    binary = str(work / TOP_BINARY)
+    listed = subprocess.run([binary, "--list"], capture_output=True, text=True)
+    tests = [name for name in listed.stdout.split() if name not in known]
+    if listed.returncode != 0 or not tests:
+        with open(log, "a") as out:
+            out.write("the top-level binary lists no tests\n")
+        return "build-error"
+    timed_out = []
+    for name in tests:
+        status = execute([binary, name] + run_args, work, log, test_timeout)
+        if status is None:
+            timed_out.append(name)
+        elif status != 0:
+            return f"killed by {name}"
+    return f"time-out ({' '.join(timed_out)})" if timed_out else f"pass ({len(tests)} tests)"
 
 
-def mutant_job(root, row, timeout):
-    work = root / ("m" + row["id"].lower().lstrip("m"))
+def copy_name(row):
+    return "m" + row["id"].lower().lstrip("m")
+
+
+def mutant_job(root, row, timeout, test_timeout):
+    start = time.monotonic()
+    work = root / copy_name(row)
     copy_tree(root / "source", work)
     try:
         site = apply(work, row)
     except RuntimeError as error:
-        return row, "apply-error", str(error)
-    log = work / "mutant.log"
-    verdict = run(work, row["test"], log, timeout)
+        return row, "apply-error", "apply-error", str(error), 0.0
+    unit = run_unit(work, row["unit_test"].split(","), work / "unit.log", timeout)
+    top = run_top(work, work / "top.log", timeout, test_timeout)
     moved = "" if site == int(row["line"]) else f" (applied on line {site})"
-    return row, verdict, f"log {log}{moved}"
+    return row, unit, top, f"logs {work}/unit.log, top.log{moved}", time.monotonic() - start
+
+
+def baseline_job(root, targets, timeout, test_timeout):
+    start = time.monotonic()
+    work = root / "m00"
+    copy_tree(root / "source", work)
+    units = {target: run_unit(work, [target], work / f"{target}.log", timeout) for target in targets}
+    top = run_top(work, work / "top.log", timeout, test_timeout)
+    return units, top, time.monotonic() - start
 
 
 def proof_job(root, row, timeout):
     # The eqy file names the unmutated copy (m00/) as gold and the mutant's copy
     # (m<id>/) as gate, both relative to the mutants folder it runs in.
-    work = root / ("m" + row["id"].lower().lstrip("m"))
+    work = root / copy_name(row)
     eqy_file = Path(row["proof"].split()[1]).resolve()
     command = ["eqy", "-f", "-d", str(work / "eqy"), str(eqy_file)]
-    with open(work / "eqy.log", "w") as out:
-        try:
-            status = subprocess.run(command, cwd=root, stdout=out, stderr=subprocess.STDOUT, timeout=timeout).returncode
-        except (OSError, subprocess.TimeoutExpired) as error:
-            out.write(f"eqy did not run: {error}\n")
-            status = None
-    return status == 0
+    return execute(command, root, work / "eqy.log", timeout) == 0
 
 
 def main():
@@ -127,16 +193,18 @@ def main():
     parser.add_argument("--table", required=True)
     parser.add_argument("--work", required=True)
     parser.add_argument("--jobs", type=int, default=1)
-    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--timeout", type=int, default=600, help="per build or unit-test step, seconds")
+    parser.add_argument("--test-timeout", type=int, default=120, help="per top-level test, seconds")
     parser.add_argument("--only", nargs="*", help="mutant ids to run (development runs; the target runs all)")
     args = parser.parse_args()
+    started = time.monotonic()
 
     rows = read_table(args.table)
     failures = []
     counts = {name: sum(row["class"] == name for row in rows) for name in CLASSES}
     if len(rows) != sum(CLASSES.values()) or counts != CLASSES:
         failures.append(f"table has {len(rows)} mutants, classes {counts}; required {CLASSES}")
-    waived = [row for row in rows if row["proof"].startswith("waived:")]
+    waived = [row for row in rows if row["proof"].startswith("waived: ")]
     if len(waived) > MAX_WAIVED:
         failures.append(f"{len(waived)} waivers, at most {MAX_WAIVED}")
     if args.only:
@@ -144,54 +212,72 @@ def main():
 
     root = Path(args.work).resolve()
     root.mkdir(parents=True, exist_ok=True)
-    targets = sorted({row["test"] for row in rows})
+    targets = sorted({target for row in rows for target in row["unit_test"].split(",")})
     # One snapshot of the tree at the start, so that every copy sees the same RTL and tests.
     copy_tree(Path.cwd(), root / "source")
-    baseline = root / "m00"
-    copy_tree(root / "source", baseline)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        base_futures = {target: pool.submit(run, baseline, target, baseline / f"{target}.log", args.timeout)
-                         for target in targets}
-        futures = [pool.submit(mutant_job, root, row, args.timeout) for row in rows]
-        for target, future in base_futures.items():
-            verdict = future.result()
-            print(f"unmutated {target}: {verdict}; log {baseline / (target + '.log')}", flush=True)
+        base_future = pool.submit(baseline_job, root, targets, args.timeout, args.test_timeout)
+        futures = [pool.submit(mutant_job, root, row, args.timeout, args.test_timeout) for row in rows]
+        units, top, seconds = base_future.result()
+        for target, verdict in units.items():
+            print(f"unmutated {target}: {verdict}; log {root / 'm00' / (target + '.log')}", flush=True)
             if verdict != "pass":
                 failures.append(f"the unmutated copy does not pass {target}: {verdict}")
+        print(f"unmutated top-level harness: {top}; log {root / 'm00' / 'top.log'} ({seconds:.0f} s)", flush=True)
+        if not top.startswith("pass"):
+            failures.append(f"the unmutated copy does not pass the top-level harness: {top}")
         results = [future.result() for future in futures]
 
-    killed = proved = waived_survivors = 0
-    for row, verdict, note in results:
+    unit_kills = top_kills = killed = proved = waived_survivors = 0
+    for row, unit, top, note, seconds in results:
         proof = row["proof"]
-        if verdict == "fail":
+        unit_killed = unit.startswith("killed")
+        top_killed = top.startswith("killed")
+        unit_kills += unit_killed
+        top_kills += top_killed
+        for verdict in (unit, top):
+            if not verdict.startswith(("killed", "pass")):
+                failures.append(f"{row['id']}: {verdict} ({note})")
+        if unit_killed != (row["unit_verdict"] == "killed"):
+            failures.append(f"{row['id']}: unit test {'kills' if unit_killed else 'misses'} it, "
+                            f"table says {row['unit_verdict']}")
+        if top_killed != (row["top_verdict"] == "killed"):
+            failures.append(f"{row['id']}: top-level harness {'kills' if top_killed else 'misses'} it, "
+                            f"table says {row['top_verdict']}")
+        if unit_killed or top_killed:
             killed += 1
             line = "killed"
-        elif verdict == "pass" and proof.startswith("eqy "):
-            line = "survived, equivalence " + ("proved" if proof_job(root, row, args.timeout) else "NOT proved")
-            if line.endswith("NOT proved"):
-                failures.append(f"{row['id']}: eqy proof fails")
-            else:
+        elif unit.startswith("pass") and top.startswith("pass") and proof.startswith("eqy "):
+            if proof_job(root, row, args.timeout):
                 proved += 1
-        elif verdict == "pass" and proof.startswith("waived:"):
+                line = "survived, equivalence proved"
+            else:
+                line = "survived, equivalence NOT proved"
+                failures.append(f"{row['id']}: eqy proof fails")
+        elif unit.startswith("pass") and top.startswith("pass") and proof.startswith("waived: "):
             waived_survivors += 1
             line = "survived, " + proof
-        elif verdict == "pass":
-            line = "survived"
-            failures.append(f"{row['id']} survived {row['test']}")
         else:
-            line = verdict
-            failures.append(f"{row['id']}: {verdict} ({note})")
-        print(f"{row['id']} {row['class']:7} {row['file']}:{row['line']} {row['test']}: {line}; {note}")
+            line = "survived" if unit.startswith("pass") and top.startswith("pass") else "undecided"
+            failures.append(f"{row['id']} {line}: unit {unit}, top {top}")
+        print(f"{row['id']} {row['class']:7} {row['file']}:{row['line']} unit {row['unit_test']}: {unit}; "
+              f"top: {top}; {line}; {note} ({seconds:.0f} s)")
 
-    print(f"mutants: {len(results)} run, {killed} killed, {proved} proved equivalent, "
-          f"{waived_survivors} waived, {len(results) - killed - proved - waived_survivors} neither")
+    total = len(results)
+    print(f"FIGURE mutants killed by their unit test: {unit_kills} of {total}")
+    print(f"FIGURE mutants killed by the top-level harness: {top_kills} of {total}")
+    print(f"FIGURE mutants killed, proved equivalent, waived: {killed}, {proved}, {waived_survivors} of {total}")
+    print(f"FIGURE make mutants wall time: {time.monotonic() - started:.0f} s")
     for failure in failures:
         print("mutants: FAIL: " + failure)
     if args.only and not failures:
         print("mutants: partial run (--only): not a verdict on the table")
         return 1
-    return 1 if failures else 0
+    if failures:
+        return 1
+    print(f"PASS mutants: {total} mutants, each killed, proved equivalent or waived")
+    return 0
 
 
 if __name__ == "__main__":
