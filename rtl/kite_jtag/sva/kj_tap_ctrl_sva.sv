@@ -38,22 +38,30 @@ module kj_tap_ctrl_sva (
     endcase
   endfunction
 
-  // Checker state only: set at the first rising edge out of the TAP reset, so
-  // that $past refers to a state the controller really advanced from.
-  logic advanced_reg;
-  always_ff @(posedge tck or posedge tap_rst) begin
-    if (tap_rst) advanced_reg <= 1'b0;
-    else advanced_reg <= 1'b1;
+  // Simulation-only checker state with a known power-up value: the
+  // controller may start in any state, reset or not, and $past refers to a
+  // sampled state only from the second rising edge on.
+  /* verilator lint_off PROCASSINIT */
+  logic first_edge_seen_reg = 1'b0;
+  logic advanced_reg = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  always_ff @(posedge tck) begin
+    first_edge_seen_reg <= 1'b1;
+    advanced_reg <= first_edge_seen_reg;
   end
 
   a_tap_transition :
-  assert property (@(posedge tck) disable iff (tap_rst) advanced_reg |-> state == table_next(
+  assert property (@(posedge tck) disable iff (tap_rst) advanced_reg && !$past(
+      tap_rst
+  ) |-> state == table_next(
       $past(state), $past(tms)
   ))
   else $error("kj_tap_ctrl: state %h after %h with tms %b", state, $past(state), $past(tms));
 
   a_tap_reset_state :
-  assert property (@(posedge tck) tap_rst && $past(tap_rst) |-> state == KJ_TAP_TEST_LOGIC_RESET)
+  assert property (@(posedge tck) advanced_reg && tap_rst && $past(
+      tap_rst
+  ) |-> state == KJ_TAP_TEST_LOGIC_RESET)
   else $error("kj_tap_ctrl: not in Test-Logic-Reset under the TAP reset");
 
   a_tap_decodes :
