@@ -919,12 +919,29 @@ Verification
 
 A C++ Verilator harness drives ``tck`` and ``clk`` from C++, each edge
 evaluated in time order, with TCK at ratios of ``clk``/4, ``clk``/5,
-``clk``/8 and a random ratio and phase. A host driver bit-bangs TMS and TDI;
-a reference model of the controller and the registers, written from this
-specification, predicts TDO bit by bit, and the master port is compared with
-the model at transaction level (which accesses, in which order, with which
-payload), since the cycle of a crossing is not defined exactly. A C++ model of
-the guard's bring-up port with programmable and random grant and response
-latency and DECODE, BLOCKED and TIMEOUT answers serves a memory behind it. A
-test with the guard itself loads and runs the GCD routine through the bring-up
-port and reads back the guard's fault registers and trace.
+``clk``/8 and a random ratio and phase; no ``tck`` edge falls on a ``clk``
+edge, so the order of any two edges is defined. A host driver bit-bangs TMS
+and TDI (changing them on falling edges, sampling TDO before rising ones) and
+stops TCK when it has nothing to send. A reference model of the controller,
+the registers, the holder, both synchronizers and the master, written from
+this specification, runs beside the design: simulation has no metastability,
+so the model follows each crossing edge by edge, and TDO, ``tdo_oe``, the
+master port and ``busy`` are compared on every edge. On top of that, each test
+checks what it did at transaction level: the accesses a C++ model of the
+guard's bring-up port logged (no phantom, no replay, in order, with their
+payload), the captured status and data against the port's memory, and the
+STATUS flags and count.
+
+The port model has programmable and random grant and response latency and
+answers DECODE, BLOCKED and TIMEOUT by address window; it checks the master
+side of the protocol (request held until grant, no second request while one is
+outstanding, except after a master reset). Tests with the guard itself load
+and run the GCD routine through the bring-up port, read the guard's ID, fault
+registers and frozen trace (matched against the memory port's transfers), and
+load 2,048 words while the core runs the routine.
+
+The bound checkers are on in every simulation once both sides have been reset:
+before that, their first samples would see the random initial state of flops
+whose asynchronous reset, asserted from time zero, has had no edge. A checker
+must also not fire on a controller that leaves its random power-up state by
+five TMS-high edges without TRST*.

@@ -1,0 +1,92 @@
+// kite_jtag in Verilator with the bring-up port model on its master port.
+#include <memory>
+
+#include "Vkite_jtag.h"
+#include "dut.h"
+#include "verilated.h"
+
+namespace jtag {
+
+namespace {
+
+class BlockDut : public Dut {
+public:
+    BlockDut(PortModel* port, uint64_t seed) : context_(new VerilatedContext()), port_(port) {
+        context_->randReset(g_run_options.rand_reset);
+        context_->randSeed(int((seed * 1000003u + g_run_options.seed) & 0x7FFFFFFF));
+        context_->assertOn(false);
+        top_.reset(new Vkite_jtag(context_.get(), "top"));
+        top_->clk = 0;
+        top_->tck = 0;
+        top_->rst = 0;
+        top_->trst_n = 1;
+        drive_port();
+        top_->eval();
+    }
+    ~BlockDut() override { top_->final(); }
+    void set_jtag(bool tck, bool tms, bool tdi, bool trst_n) override {
+        top_->tck = tck;
+        top_->tms = tms;
+        top_->tdi = tdi;
+        top_->trst_n = trst_n;
+        top_->eval();
+    }
+    void set_rst(bool rst) override {
+        rst_ = rst;
+        top_->rst = rst;
+        top_->eval();
+    }
+    void clk_rise() override {
+        const MasterOut out = master();
+        port_->edge(out.req, out.addr, out.we, out.wdata, rst_);
+        top_->clk = 1;
+        top_->eval();
+        drive_port();
+        top_->eval();
+        context_->timeInc(1);
+    }
+    void clk_fall() override {
+        top_->clk = 0;
+        top_->eval();
+    }
+    bool tdo() override { return top_->tdo; }
+    bool tdo_oe() override { return top_->tdo_oe; }
+    MasterOut master() override {
+        MasterOut out;
+        out.req = top_->m_dbg_req;
+        out.addr = top_->m_dbg_addr;
+        out.we = top_->m_dbg_we;
+        out.wdata = top_->m_dbg_wdata;
+        out.busy = top_->busy;
+        return out;
+    }
+    void assertions(bool on) override { context_->assertOn(on); }
+    PortIn port_in() override {
+        PortIn in;
+        in.grant = top_->m_dbg_grant;
+        in.rvalid = top_->m_dbg_rvalid;
+        in.rdata = top_->m_dbg_rdata;
+        in.rresp = top_->m_dbg_rresp;
+        return in;
+    }
+
+private:
+    void drive_port() {
+        top_->m_dbg_grant = port_->grant();
+        top_->m_dbg_rvalid = port_->rvalid();
+        top_->m_dbg_rdata = port_->rdata();
+        top_->m_dbg_rresp = port_->rresp();
+    }
+    std::unique_ptr<VerilatedContext> context_;
+    std::unique_ptr<Vkite_jtag> top_;
+    PortModel* port_;
+    bool rst_ = false;
+};
+
+}  // namespace
+
+std::unique_ptr<Dut> make_block_dut(PortModel* port, const Params&, uint64_t seed) {
+    return std::unique_ptr<Dut>(new BlockDut(port, seed));
+}
+
+}  // namespace jtag

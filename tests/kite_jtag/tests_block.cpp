@@ -1,0 +1,956 @@
+// Block tests of kite_jtag with the bring-up port model: TAP and register tests through
+// the pins, single accesses with every response code, the 2,048-word STREAM load and
+// read-back with its throughput figure, overrun, and resets of either side in mid-access.
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "bench.h"
+#include "dut.h"
+#include "registry.h"
+
+namespace jtag {
+
+namespace {
+
+constexpr uint32_t kWordMask30 = 0x3FFFFFFFu;
+constexpr double kTckNominalHz = 12.5e6;
+constexpr double kStreamWordsPerSecondTarget = 284090.0;   // 12.5 MHz / 44
+constexpr int kLoadWords = 2048;
+
+uint32_t win_addr(uint32_t window, uint32_t offset) { return (window << 27) | (offset & 0x7FFFFFF); }
+
+// Parameters of the build under test; the make fragment passes the same values to
+// Verilator (-G) and to the harness.
+#ifndef JTAG_HARNESS_ADDR_W
+#define JTAG_HARNESS_ADDR_W 30
+#endif
+#ifndef JTAG_HARNESS_IDCODE
+#define JTAG_HARNESS_IDCODE 0x04B4A001u
+#endif
+Params harness_params() {
+    Params params;
+    params.addr_w = JTAG_HARNESS_ADDR_W;
+    params.idcode = JTAG_HARNESS_IDCODE;
+    return params;
+}
+uint32_t addr_mask() { return JTAG_HARNESS_ADDR_W >= 32 ? ~0u : ((1u << JTAG_HARNESS_ADDR_W) - 1u); }
+
+struct World {
+    Params params;
+    PortModel port;
+    std::unique_ptr<Dut> dut;
+    Bench bench;
+    std::function<void()> hook;
+
+    World(const std::string& name, uint64_t seed, const Clocking& clocking, const Params& given = harness_params())
+        : params(given), port(seed * 31 + 7 + g_run_options.seed, given.addr_w),
+          dut(make_block_dut(&port, given, seed)), bench(name, clocking, dut.get(), given) {
+        bench.on_clk = [this]() {
+            if (!port.error.empty()) bench.fail(port.error);
+            if (hook) hook();
+        };
+    }
+    // Both sides of the block reset, and the port with them (the system's reset):
+    // what the random initial state put on the master port before is forgotten.
+    bool start() {
+        if (!bench.start()) return false;
+        port.reset();
+        return true;
+    }
+    Host& host() { return bench.host; }
+    // Run-Test/Idle cycles after which an access with port latency `latency` (cycles
+    // from its first m_dbg_req cycle to rvalid) has surely been taken by the tck side.
+    int settle(uint32_t latency) const {
+        const double clk = double(bench.clocking.clk_period);
+        const double tck = double(bench.clocking.tck_period);
+        return int(std::ceil(((latency + 6) * clk + 4.5 * tck) / tck)) + 1;
+    }
+    int access(uint32_t op, uint32_t we, uint32_t addr, uint32_t wdata, int idle = 0) {
+        const int scan = host().dr_scan(access_value(op, we, addr, wdata), kLenAccess);
+        host().idle(idle);
+        return scan;
+    }
+    int stream(uint32_t wdata, int idle) {
+        const int scan = host().dr_scan(stream_value(wdata), kLenStream);
+        host().idle(idle);
+        return scan;
+    }
+    int status(uint32_t write_bits = 0) { return host().dr_scan(write_bits, kLenStatus); }
+    Captured acc(int scan) { return decode_access(host().result(scan)); }
+    Captured str(int scan) { return decode_stream(host().result(scan)); }
+    StatusBits stat(int scan) { return decode_status(uint32_t(host().result(scan))); }
+    bool run() { return bench.run_host(); }
+};
+
+bool expect(Bench& bench, bool condition, const std::string& what) {
+    return condition || bench.fail(what);
+}
+
+std::string hex(uint32_t value) {
+    char text[16];
+    std::snprintf(text, sizeof text, "0x%08x", value);
+    return text;
+}
+
+bool check_capture(Bench& bench, const Captured& got, uint32_t state, uint32_t resp, uint32_t data,
+                   const std::string& what, bool overrun = false) {
+    if (got.state != state || got.resp != resp || got.data != data || got.overrun != overrun) {
+        char text[200];
+        std::snprintf(text, sizeof text, "%s: state %u resp %u data 0x%08x overrun %d, expected %u %u 0x%08x %d",
+                      what.c_str(), got.state, got.resp, got.data, got.overrun, state, resp, data, overrun);
+        return bench.fail(text);
+    }
+    return true;
+}
+
+// Clockings of the tests: clk/4, clk/5, clk/8 and a random ratio and phase.
+Clocking clocking_for(const std::string& variant, uint64_t seed) {
+    std::mt19937_64 rng(seed * 977 + 13 + g_run_options.seed);
+    const int64_t phase = int64_t(rng() % 79000) + 700;
+    if (variant == "r4") return clocking_ratio(4.0, phase);
+    if (variant == "r5") return clocking_ratio(5.0, phase);
+    if (variant == "r8") return clocking_ratio(8.0, phase);
+    const double ratio = 4.0 + double(rng() % 8000) / 1000.0;
+    return clocking_ratio(ratio, phase);
+}
+
+// ---------------------------------------------------------------- TAP through the pins
+
+// Five TMS-high TCKs from a random initial state select IDCODE (twenty starts).
+bool test_idcode_random_state() {
+    for (uint64_t start = 0; start < 20; ++start) {
+        World world("idcode_random_state", 100 + start, clocking_for("rand", start));
+        Bench& bench = world.bench;
+        bench.compare_tck = false;
+        bench.compare_clk = false;
+        bench.rst = true;
+        if (!bench.run_clk(3)) return false;
+        bench.rst = false;
+        // A random walk first, so the controller starts anywhere.
+        std::mt19937_64 rng(start);
+        for (int i = 0; i < int(rng() % 9); ++i) world.host().push(rng() & 1, rng() & 1);
+        world.host().reset_tap(5);
+        if (!world.run()) return false;
+        bench.model.force_tap_reset_state();
+        bench.compare_tck = true;
+        world.dut->assertions(true);
+        const int scan = world.host().dr_scan(0, kLenIdcode);
+        if (!world.run()) return false;
+        const uint32_t got = uint32_t(world.host().result(scan));
+        if (!expect(bench, got == world.params.idcode, "IDCODE after reset " + hex(got))) return false;
+    }
+    return true;
+}
+
+// A random TMS/TDI walk of 20,000 TCKs: TDO and TDO enable against the model in every
+// state (the controller table, IR capture and shift, every data register).
+bool test_tap_walk(const std::string& variant) {
+    World world("tap_walk_" + variant, 7, clocking_for(variant, 7));
+    if (!world.start()) return false;
+    std::mt19937_64 rng(11 + g_run_options.seed);
+    for (int i = 0; i < 20000; ++i) world.host().push(rng() % 3 == 0, rng() & 1);
+    return world.run();
+}
+
+bool test_ir_capture() {
+    World world("ir_capture", 3, clocking_for("r4", 3));
+    if (!world.start()) return false;
+    const uint32_t codes[] = {kInsnBypass, kInsnAccess, 0x00, kInsnStatus, 0x15, kInsnIdcode};
+    std::vector<int> scans;
+    for (uint32_t code : codes) scans.push_back(world.host().ir_scan(code));
+    if (!world.run()) return false;
+    for (int scan : scans) {
+        const uint32_t got = uint32_t(world.host().result(scan));
+        if (!expect(world.bench, got == kIrCapture, "IR capture " + hex(got))) return false;
+    }
+    return true;
+}
+
+// BYPASS for all-ones and for unused codes: one flop, capturing 0.
+bool test_bypass() {
+    World world("bypass", 5, clocking_for("r5", 5));
+    if (!world.start()) return false;
+    std::mt19937_64 rng(5 + g_run_options.seed);
+    const uint32_t codes[] = {kInsnBypass, 0x00, 0x02, 0x0B, 0x10, 0x1E};
+    for (uint32_t code : codes) {
+        world.host().ir_scan(code);
+        const u128 pattern = (u128(rng()) << 64 | rng()) & ((u128(1) << 40) - 1);
+        const int scan = world.host().dr_scan(pattern, 40);
+        if (!world.run()) return false;
+        const u128 got = world.host().result(scan);
+        const u128 want = (pattern << 1) & ((u128(1) << 40) - 1);
+        if (!expect(world.bench, got == want, "BYPASS code " + hex(code) + " is not a one-bit delay")) return false;
+    }
+    return true;
+}
+
+// Each data register's length: TDI reappears on TDO after exactly L shifts.
+bool test_dr_lengths() {
+    World world("dr_lengths", 9, clocking_for("r4", 9));
+    if (!world.start()) return false;
+    struct Case {
+        uint32_t code;
+        int len;
+    };
+    const Case cases[] = {{kInsnIdcode, kLenIdcode}, {kInsnAccess, kLenAccess}, {kInsnStream, kLenStream},
+                          {kInsnStatus, kLenStatus}, {kInsnBypass, kLenBypass}};
+    std::mt19937_64 rng(9);
+    for (const Case& item : cases) {
+        world.host().ir_scan(item.code);
+        const int extra = 12;
+        // The bits left in the register at Update: in[extra .. extra+len-1]; keep the
+        // ACCESS op field none and the STATUS clears zero, so the Update does nothing.
+        u128 pattern = (u128(rng()) << 64 | rng()) & ((u128(1) << (item.len + extra)) - 1);
+        pattern &= ~(u128(0xFF) << extra);
+        const int scan = world.host().dr_scan(pattern, item.len + extra);
+        if (!world.run()) return false;
+        const u128 got = world.host().result(scan);
+        for (int bit = item.len; bit < item.len + extra; ++bit) {
+            const bool want = (pattern >> (bit - item.len)) & 1;
+            if (bool((got >> bit) & 1) != want) {
+                return world.bench.fail("register of instruction " + hex(item.code) + " is not " +
+                                        std::to_string(item.len) + " bits long");
+            }
+        }
+    }
+    return true;
+}
+
+// ---------------------------------------------------------------- single accesses
+
+struct Shadow {
+    std::map<uint32_t, uint32_t> words;
+    uint32_t read(uint32_t addr) const {
+        auto found = words.find(addr);
+        return found == words.end() ? PortModel::initial_word(addr) : found->second;
+    }
+    void write(uint32_t addr, uint32_t we, uint32_t data) {
+        uint32_t word = read(addr);
+        for (int lane = 0; lane < 4; ++lane) {
+            if (we & (1u << lane)) word = (word & ~(0xFFu << (8 * lane))) | (data & (0xFFu << (8 * lane)));
+        }
+        words[addr] = word;
+    }
+};
+
+// Reads, writes, DECODE, BLOCKED and TIMEOUT answers with random port latency; the
+// STATUS flags, the error code, the count and their write-one-to-clear.
+bool test_access_basic(const std::string& variant) {
+    World world("access_basic_" + variant, 21, clocking_for(variant, 21));
+    PortModel& port = world.port;
+    port.grant_lo = 0;
+    port.grant_hi = 4;
+    port.resp_lo = 1;
+    port.resp_hi = 5;
+    port.timeout_cycles = 40;
+    port.latency_changed();
+    if (!world.start()) return false;
+    const int idle = world.settle(4 + 40);
+    std::mt19937_64 rng(21 + g_run_options.seed);
+    struct Op {
+        uint32_t op, we, addr, wdata;
+        int scan;
+    };
+    std::vector<Op> ops;
+    world.host().ir_scan(kInsnAccess);
+    const uint32_t illegal[] = {0x5, 0x6, 0x7, 0x9, 0xA, 0xB, 0xD, 0xE};
+    for (int i = 0; i < 60; ++i) {
+        Op op;
+        const uint32_t kind = uint32_t(rng() % 10);
+        op.wdata = uint32_t(rng());
+        op.op = (rng() & 1) ? kOpWrite : kOpRead;
+        op.we = 0xF;
+        const uint32_t offset = uint32_t(rng() % 64);
+        switch (kind) {
+        case 0: op.addr = win_addr(kWinDecode, offset); break;
+        case 1: op.addr = win_addr(kWinTimeout, offset); break;
+        case 2: op.addr = win_addr(kWinRegs, offset); op.we = (rng() & 1) ? 0xF : 0x3; break;
+        case 3: op.addr = win_addr(kWinRam, offset); op.op = kOpWrite; op.we = illegal[rng() % 8]; break;
+        default: {
+            op.addr = win_addr(kWinRam, offset);
+            const uint32_t legal[] = {0x1, 0x2, 0x4, 0x8, 0x3, 0xC, 0xF};
+            op.we = legal[rng() % 7];
+        }
+        }
+        op.scan = world.access(op.op, op.we, op.addr, op.wdata, idle);
+        op.addr &= addr_mask();   // what reaches the port (bits 29:ADDR_W are ignored)
+        ops.push_back(op);
+    }
+    const int poll = world.access(kOpNone, 0, 0, 0);
+    world.host().ir_scan(kInsnStatus);
+    const int status_before = world.status(0);
+    const int status_clear = world.status((1u << kStatOverrun) | (1u << kStatError) | (1u << kStatLost) |
+                                          (1u << kStatTapReset) | (1u << kStatCountClear));
+    const int status_after = world.status(0);
+    if (!world.run()) return false;
+
+    Shadow shadow;
+    bool error = false;
+    uint32_t last_error = 0;
+    for (size_t i = 0; i < ops.size(); ++i) {
+        const Op& op = ops[i];
+        const uint32_t sent_we = op.op == kOpWrite ? op.we : 0;
+        const uint32_t resp = port.answer_resp(op.addr, sent_we);
+        uint32_t data = 0;
+        const uint32_t window = op.addr >> 27;
+        if (resp == kRespOkay && window == kWinRam) {
+            if (sent_we) {
+                shadow.write(op.addr, sent_we, op.wdata);
+            } else {
+                data = shadow.read(op.addr);
+            }
+        } else if (resp == kRespOkay && window == kWinRegs && !sent_we) {
+            data = PortModel::reg_word(op.addr);
+        }
+        if (resp != kRespOkay) {
+            error = true;
+            last_error = resp;
+        }
+        const int report = i + 1 < ops.size() ? ops[i + 1].scan : poll;
+        const Captured got = world.acc(report);
+        if (!check_capture(world.bench, got, kAccDone, resp, data, "access " + std::to_string(i))) return false;
+        if (!expect(world.bench, got.addr == op.addr && got.error == error,
+                    "access " + std::to_string(i) + ": captured address or error flag")) {
+            return false;
+        }
+        if (i >= port.log.size() || port.log[i].addr != op.addr || port.log[i].we != sent_we ||
+            port.log[i].wdata != op.wdata) {
+            return world.bench.fail("access " + std::to_string(i) + " is not the bring-up port's access " +
+                                    std::to_string(i));
+        }
+    }
+    if (!expect(world.bench, port.log.size() == ops.size(), "bring-up port saw extra accesses")) return false;
+    const StatusBits before = world.stat(status_before);
+    if (!expect(world.bench,
+                before.error == error && before.error_code == last_error && !before.overrun && !before.lost &&
+                    before.tap_reset && !before.busy && before.count == ops.size(),
+                "STATUS after the accesses")) {
+        return false;
+    }
+    const StatusBits after = world.stat(status_after);
+    return expect(world.bench,
+                  !after.error && after.error_code == 0 && !after.tap_reset && after.count == 0 && !after.overrun,
+                  "STATUS after its write-one-to-clear scan") &&
+           expect(world.bench, world.stat(status_clear).count == ops.size(), "STATUS clear scan capture");
+}
+
+// ---------------------------------------------------------------- STREAM load
+
+// One ACCESS write and 2,047 STREAM writes, then the same read back, with N = 2
+// Run-Test/Idle cycles after each launching Update. Target: no overrun, every word
+// right, 44 TCKs per word (284,090 words/s at TCK = 12.5 MHz).
+bool test_stream_load(const std::string& variant, uint32_t grant_hi, uint32_t resp_lo, uint32_t resp_hi) {
+    World world("stream_load_" + variant, 33, clocking_for(variant, 33));
+    PortModel& port = world.port;
+    port.grant_lo = 0;
+    port.grant_hi = grant_hi;
+    port.resp_lo = resp_lo;
+    port.resp_hi = resp_hi;
+    port.latency_changed();
+    if (!world.start()) return false;
+    std::mt19937_64 rng(33 + g_run_options.seed);
+    std::vector<uint32_t> words(kLoadWords);
+    for (auto& word : words) word = uint32_t(rng());
+    const uint32_t base = win_addr(kWinRam, 0x400);
+
+    // Throughput: tck cycles between the first and the last STREAM Update.
+    uint64_t first_update = 0, last_update = 0, updates = 0;
+    world.bench.on_tck_fall = [&]() {
+        if (world.bench.model.tap_state() == kUpdateDr && world.bench.model.instruction() == kInsnStream &&
+            updates < uint64_t(kLoadWords - 1)) {
+            if (updates == 0) first_update = world.bench.tck_cycles;
+            last_update = world.bench.tck_cycles;
+            ++updates;
+        }
+    };
+    Host& host = world.host();
+    host.ir_scan(kInsnAccess);
+    world.access(kOpWrite, 0xF, base, words[0], kStreamIdle);
+    host.ir_scan(kInsnStream);
+    std::vector<int> write_scans;
+    for (int i = 1; i < kLoadWords; ++i) write_scans.push_back(world.stream(words[i], kStreamIdle));
+    host.ir_scan(kInsnAccess);
+    const int read_first = world.access(kOpRead, 0, base, 0, kStreamIdle);
+    host.ir_scan(kInsnStream);
+    std::vector<int> read_scans;
+    for (int i = 1; i < kLoadWords; ++i) read_scans.push_back(world.stream(0, kStreamIdle));
+    host.ir_scan(kInsnAccess);
+    const int last = world.access(kOpNone, 0, 0, 0);
+    host.ir_scan(kInsnStatus);
+    const int status = world.status(0);
+    if (!world.run()) return false;
+
+    Bench& bench = world.bench;
+    if (!check_capture(bench, world.acc(read_first), kAccDone, 0, 0, "last write of the load")) return false;
+    for (int i = 0; i < kLoadWords - 1; ++i) {
+        if (!check_capture(bench, world.str(write_scans[i]), kAccDone, 0, 0, "STREAM write " + std::to_string(i + 1))) {
+            return false;
+        }
+        if (!check_capture(bench, world.str(read_scans[i]), kAccDone, 0, words[i],
+                           "STREAM read-back of word " + std::to_string(i))) {
+            return false;
+        }
+    }
+    if (!check_capture(bench, world.acc(last), kAccDone, 0, words[kLoadWords - 1], "last word of the read-back")) {
+        return false;
+    }
+    for (int i = 0; i < kLoadWords; ++i) {
+        if (port.read(base + i) != words[i]) return bench.fail("memory word " + std::to_string(i) + " wrong");
+    }
+    if (!expect(bench, port.log.size() == size_t(2 * kLoadWords), "bring-up port access count")) return false;
+    const StatusBits stat = world.stat(status);
+    const bool no_overrun = !stat.overrun && !stat.error && stat.count == uint32_t(2 * kLoadWords);
+    if (!expect(bench, updates == uint64_t(kLoadWords - 1) && last_update > first_update, "STREAM updates seen")) {
+        return false;
+    }
+    const double tck_per_word = double(last_update - first_update) / double(updates - 1);
+    const double words_per_second = kTckNominalHz / tck_per_word;
+    char name[96];
+    const std::string build = JTAG_HARNESS_ADDR_W == 30 ? "" : " ADDR_W " + std::to_string(JTAG_HARNESS_ADDR_W);
+    std::snprintf(name, sizeof name, "stream_load_%s%s overruns in %d-word load", variant.c_str(), build.c_str(),
+                  kLoadWords);
+    const bool overrun_ok = figure(name, stat.overrun ? 1 : 0, "count", "0", no_overrun);
+    std::snprintf(name, sizeof name, "stream_load_%s%s words/s at TCK 12.5 MHz", variant.c_str(), build.c_str());
+    const bool rate_ok = figure(name, words_per_second, "words/s", ">= 284090",
+                                words_per_second >= kStreamWordsPerSecondTarget);
+    std::printf("%s: %s, %.1f TCKs per STREAM word\n", variant.c_str(), bench.clocking.name().c_str(), tck_per_word);
+    if (!overrun_ok || !rate_ok) return bench.fail("STREAM target missed");
+    return true;
+}
+
+// The STREAM address wraps modulo 2^ADDR_W; ACCESS address bits above ADDR_W are ignored
+// and read back as zero.
+bool test_stream_wrap() {
+    World world("stream_wrap", 37, clocking_for("r5", 37));
+    if (!world.start()) return false;
+    Host& host = world.host();
+    const uint32_t top = addr_mask() - 1;
+    host.ir_scan(kInsnAccess);
+    // The shifted address carries ones above ADDR_W (when ADDR_W < 30).
+    world.access(kOpWrite, 0xF, top | (kWordMask30 & ~addr_mask()), 0xCAFE0000, kStreamIdle);
+    host.ir_scan(kInsnStream);
+    for (uint32_t i = 1; i < 4; ++i) world.stream(0xCAFE0000 + i, kStreamIdle);
+    host.ir_scan(kInsnAccess);
+    const int poll = world.access(kOpNone, 0, 0, 0);
+    if (!world.run()) return false;
+    const auto& log = world.port.log;
+    const uint32_t want[4] = {top, top + 1, 0, 1};
+    if (!expect(world.bench, log.size() == 4, "STREAM accesses at the port")) return false;
+    for (int i = 0; i < 4; ++i) {
+        if (log[i].addr != (want[i] & addr_mask()) || log[i].wdata != 0xCAFE0000u + i) {
+            return world.bench.fail("STREAM access " + std::to_string(i) + " at " + hex(log[i].addr) + ", expected " +
+                                    hex(want[i] & addr_mask()));
+        }
+    }
+    return expect(world.bench, world.acc(poll).addr == 1 && world.acc(poll).state == kAccDone,
+                  "captured address of the last STREAM access");
+}
+
+// The Run-Test/Idle rule at clk/4 over sixteen phases of TCK to clk: with N = 2 a
+// 32-word stream never overruns; with N = 1 the first STREAM capture always finds the
+// access in flight (the specification's derivation: 8 clk cycles are not below 6).
+bool test_stream_phase_sweep() {
+    for (int step = 0; step < 16; ++step) {
+        const int64_t phase = 700 + step * 4900;
+        World world("stream_phase_sweep", 39 + step, clocking_ratio(4.0, phase));
+        if (!world.start()) return false;
+        Host& host = world.host();
+        const uint32_t base = win_addr(kWinRam, 0x200);
+        for (int idle = kStreamIdle; idle >= kStreamIdle - 1; --idle) {
+            host.ir_scan(kInsnAccess);
+            world.access(kOpWrite, 0xF, base, 0x1000 + step, idle);
+            host.ir_scan(kInsnStream);
+            for (int i = 1; i < 32; ++i) world.stream(0x1000 + step + i, idle);
+            host.ir_scan(kInsnStatus);
+            const int st = world.status(0);
+            world.status((1u << kStatOverrun) | (1u << kStatCountClear));
+            if (!world.run()) return false;
+            const StatusBits stat = world.stat(st);
+            const bool want_overrun = idle < kStreamIdle;
+            if (stat.overrun != want_overrun || (!want_overrun && stat.count != 32)) {
+                return world.bench.fail("phase " + std::to_string(phase) + " ps, N = " + std::to_string(idle) +
+                                        ": overrun " + std::to_string(stat.overrun) + ", count " +
+                                        std::to_string(stat.count));
+            }
+        }
+    }
+    return true;
+}
+
+// ---------------------------------------------------------------- overrun
+
+// N = 0 at clk/4: the first STREAM capture finds the access in flight, the stream stops
+// (its Updates are refused) until STATUS clears the flag; then it resumes at the
+// next address.
+bool test_overrun_stream() {
+    World world("overrun_stream", 41, clocking_for("r4", 41));
+    if (!world.start()) return false;
+    Host& host = world.host();
+    const uint32_t base = win_addr(kWinRam, 0x100);
+    host.ir_scan(kInsnAccess);
+    world.access(kOpWrite, 0xF, base, 0x11111111, world.settle(3));
+    host.ir_scan(kInsnStream);
+    const int s1 = world.stream(0x22222222, 0);   // launches base+1
+    const int s2 = world.stream(0x33333333, 0);   // capture: base+1 in flight
+    const int s3 = world.stream(0x44444444, kStreamIdle);
+    host.ir_scan(kInsnAccess);
+    const int refused = world.access(kOpWrite, 0xF, base + 9, 0x55555555, world.settle(3));
+    const int poll = world.access(kOpNone, 0, 0, 0);
+    host.ir_scan(kInsnStatus);
+    const int st = world.status(1u << kStatOverrun);
+    const int st2 = world.status(0);
+    host.ir_scan(kInsnStream);
+    world.stream(0x66666666, kStreamIdle);        // launches base+2
+    const int s5 = world.stream(0x77777777, kStreamIdle);
+    if (!world.run()) return false;
+    Bench& bench = world.bench;
+    if (!check_capture(bench, world.str(s1), kAccDone, 0, 0, "capture of the ACCESS write")) return false;
+    if (!check_capture(bench, world.str(s2), kAccBusy, 0, 0, "STREAM capture with N = 0", true)) return false;
+    if (!check_capture(bench, world.str(s3), kAccDone, 0, 0, "capture after the overrun", true)) return false;
+    if (!check_capture(bench, world.acc(refused), kAccDone, 0, 0, "ACCESS capture with overrun set", true)) return false;
+    if (!expect(bench, world.acc(poll).addr == base + 1, "refused ACCESS changed the previous access")) return false;
+    const StatusBits stat = world.stat(st);
+    if (!expect(bench, stat.overrun && stat.count == 2, "STATUS after the overrun")) return false;
+    if (!expect(bench, !world.stat(st2).overrun, "overrun not cleared")) return false;
+    if (!check_capture(bench, world.str(s5), kAccDone, 0, 0, "stream after the clear")) return false;
+    const auto& log = world.port.log;
+    const bool log_ok = log.size() == 4 && log[0].addr == base && log[1].addr == base + 1 &&
+                        log[1].wdata == 0x22222222 && log[2].addr == base + 2 && log[2].wdata == 0x66666666 &&
+                        log[3].addr == base + 3;
+    return expect(bench, log_ok, "refused accesses reached the port, or the stream resumed elsewhere");
+}
+
+// An ACCESS Update while a slow access is in flight: dropped, not queued; later
+// accesses refused until the flag is cleared.
+bool test_overrun_update(const std::string& variant) {
+    World world("overrun_update_" + variant, 43, clocking_for(variant, 43));
+    const uint32_t slow = 2000;   // longer than an ACCESS scan at the slowest TCK
+    world.port.resp_lo = world.port.resp_hi = slow;
+    if (!world.start()) return false;
+    Host& host = world.host();
+    const uint32_t a = win_addr(kWinRam, 0x10), b = a + 1, c = a + 2, d = a + 3;
+    host.ir_scan(kInsnAccess);
+    world.access(kOpWrite, 0xF, a, 0xA0A0A0A0, 2);
+    const int second = world.access(kOpWrite, 0xF, b, 0xB0B0B0B0, world.settle(slow));
+    const int third = world.access(kOpWrite, 0xF, c, 0xC0C0C0C0, world.settle(slow));
+    const int poll = world.access(kOpNone, 0, 0, 0);
+    host.ir_scan(kInsnStatus);
+    const int st = world.status(1u << kStatOverrun);
+    host.ir_scan(kInsnAccess);
+    world.access(kOpWrite, 0xF, d, 0xD0D0D0D0, world.settle(slow));
+    const int final_poll = world.access(kOpNone, 0, 0, 0);
+    if (!world.run()) return false;
+    Bench& bench = world.bench;
+    if (!check_capture(bench, world.acc(second), kAccBusy, 0, 0, "capture with the first access in flight")) {
+        return false;
+    }
+    if (!check_capture(bench, world.acc(third), kAccDone, 0, 0, "capture after the dropped access", true)) return false;
+    if (!check_capture(bench, world.acc(poll), kAccDone, 0, 0, "capture of the refused access", true)) return false;
+    if (!expect(bench, world.acc(poll).addr == a, "a dropped access became the previous access")) return false;
+    if (!expect(bench, world.stat(st).overrun && world.stat(st).count == 1, "STATUS after the drop")) return false;
+    if (!check_capture(bench, world.acc(final_poll), kAccDone, 0, 0, "access after the clear")) return false;
+    const auto& log = world.port.log;
+    return expect(bench, log.size() == 2 && log[0].addr == a && log[1].addr == d,
+                  "dropped or refused access reached the port");
+}
+
+// ---------------------------------------------------------------- resets in mid-access
+
+// rst of the clk side while the master is in `target` state for `after` cycles.
+void reset_when(World& world, int target, int after, int cycles, bool* done) {
+    auto count = std::make_shared<int>(0);
+    auto hold = std::make_shared<int>(0);
+    world.hook = [&world, target, after, cycles, done, count, hold]() {
+        if (*hold > 0) {
+            if (--*hold == 0) world.bench.rst = false;
+            return;
+        }
+        if (*done) return;
+        if (world.bench.model.master_state() == target) {
+            if (++*count >= after) {
+                world.bench.rst = true;
+                *hold = cycles;
+                *done = true;
+            }
+        }
+    };
+}
+
+// The access of the reset is answered LOST; then a read of the same word shows whether
+// the write happened (once) and the port log shows it was not replayed.
+bool reset_case(const std::string& name, const std::string& variant, int target, uint32_t grant, uint32_t resp,
+                bool performed) {
+    World world(name + "_" + variant, 51, clocking_for(variant, 51));
+    world.port.grant_lo = world.port.grant_hi = grant;
+    world.port.resp_lo = world.port.resp_hi = resp;
+    world.port.latency_changed();
+    if (!world.start()) return false;
+    bool done = false;
+    reset_when(world, target, 3, 2, &done);
+    Host& host = world.host();
+    const uint32_t addr = win_addr(kWinRam, 0x77);
+    host.ir_scan(kInsnAccess);
+    world.access(kOpWrite, 0xF, addr, 0x5EED5EED, world.settle(grant + resp + 40));
+    const int poll = world.access(kOpNone, 0, 0, 0, 0);
+    host.ir_scan(kInsnStatus);
+    const int st = world.status(1u << kStatLost);
+    host.ir_scan(kInsnAccess);
+    world.access(kOpRead, 0, addr, 0, world.settle(grant + resp + 40));
+    const int read = world.access(kOpNone, 0, 0, 0);
+    if (!world.run()) return false;
+    Bench& bench = world.bench;
+    if (!expect(bench, done, "the reset was never applied")) return false;
+    if (!check_capture(bench, world.acc(poll), kAccLost, 0, 0, "access cut by rst")) return false;
+    if (!expect(bench, world.stat(st).lost && world.stat(st).count == 0, "STATUS lost flag")) return false;
+    const uint32_t want = performed ? 0x5EED5EED : PortModel::initial_word(addr);
+    if (!check_capture(bench, world.acc(read), kAccDone, 0, want, "read after the reset")) return false;
+    const size_t writes = std::count_if(world.port.log.begin(), world.port.log.end(),
+                                        [](const PortAccess& access) { return access.we != 0; });
+    return expect(bench, writes == (performed ? 1u : 0u) && world.port.log.size() == writes + 1,
+                  "phantom or replayed access at the port (" + std::to_string(world.port.log.size()) + " accesses)");
+}
+
+bool test_rst_in_issue(const std::string& variant) { return reset_case("rst_in_issue", variant, kIssue, 30, 3, false); }
+bool test_rst_in_wait(const std::string& variant) { return reset_case("rst_in_wait", variant, kWaitResp, 0, 30, true); }
+
+// rst while the response waits in ACK for a stopped TCK: LOST, performed once.
+bool test_rst_in_ack(const std::string& variant) {
+    World world("rst_in_ack_" + variant, 53, clocking_for(variant, 53));
+    if (!world.start()) return false;
+    Host& host = world.host();
+    const uint32_t addr = win_addr(kWinRam, 0x78);
+    host.ir_scan(kInsnAccess);
+    world.access(kOpWrite, 0xF, addr, 0xACEDACED, 0);
+    if (!world.run()) return false;   // TCK stops in Update-DR
+    Bench& bench = world.bench;
+    if (!bench.run_clk(40)) return false;
+    if (!expect(bench, bench.model.master_state() == kAck && bench.model.req_level(), "master not waiting in ACK")) {
+        return false;
+    }
+    bench.rst = true;
+    if (!bench.run_clk(2)) return false;
+    bench.rst = false;
+    if (!bench.run_clk(40)) return false;
+    host.idle(world.settle(3));
+    const int poll = world.access(kOpNone, 0, 0, 0);
+    world.access(kOpRead, 0, addr, 0, world.settle(3));
+    const int read = world.access(kOpNone, 0, 0, 0);
+    if (!world.run()) return false;
+    if (!check_capture(bench, world.acc(poll), kAccLost, 0, 0, "access whose response a reset cut")) return false;
+    if (!check_capture(bench, world.acc(read), kAccDone, 0, 0xACEDACED, "read after the reset")) return false;
+    return expect(bench, world.port.log.size() == 2, "replayed access at the port");
+}
+
+// A response still due from before a rst arrives in the cycle that grants the next
+// request: the master ignores it and takes the new one.
+bool test_rst_stale_response(const std::string& variant) {
+    World world("rst_stale_response_" + variant, 55, clocking_for(variant, 55));
+    const uint32_t slow = 2500;
+    world.port.resp_lo = world.port.resp_hi = slow;
+    if (!world.start()) return false;
+    bool done = false;
+    reset_when(world, kWaitResp, 3, 2, &done);
+    Host& host = world.host();
+    const uint32_t a = win_addr(kWinRam, 0x90), b = win_addr(kWinRam, 0x95);
+    host.ir_scan(kInsnAccess);
+    world.access(kOpRead, 0, a, 0, world.settle(40));
+    // This scan reports the first read lost and launches the second, which waits in
+    // ISSUE until the first one's response frees the port's slot.
+    const int poll = world.access(kOpRead, 0, b, 0, world.settle(2 * slow + 10));
+    const int read = world.access(kOpNone, 0, 0, 0);
+    if (!world.run()) return false;
+    Bench& bench = world.bench;
+    if (!expect(bench, done, "the reset was never applied")) return false;
+    if (!check_capture(bench, world.acc(poll), kAccLost, 0, 0, "read cut by rst")) return false;
+    if (!check_capture(bench, world.acc(read), kAccDone, 0, PortModel::initial_word(b), "read after the stale response")) {
+        return false;
+    }
+    return expect(bench, world.port.log.size() == 2 && world.port.log[1].cycle == world.port.log[0].cycle + slow,
+                  "the second read was not granted in the first one's response cycle");
+}
+
+// Test-Logic-Reset through TMS right after a launch: the access happens at most once,
+// tap_reset is set, the previous access reads NONE.
+bool test_tlr_mid_access(const std::string& variant) {
+    World world("tlr_mid_access_" + variant, 61, clocking_for(variant, 61));
+    world.port.resp_lo = world.port.resp_hi = 60;
+    if (!world.start()) return false;
+    Host& host = world.host();
+    const uint32_t addr = win_addr(kWinRam, 0x55);
+    host.ir_scan(kInsnStatus);
+    world.status(1u << kStatTapReset);
+    host.ir_scan(kInsnAccess);
+    world.access(kOpWrite, 0xF, addr, 0x0BADF00D, 0);
+    host.reset_tap(5);
+    host.idle(world.settle(60));
+    host.ir_scan(kInsnStatus);
+    const int st = world.status(0);
+    host.ir_scan(kInsnAccess);
+    const int poll = world.access(kOpRead, 0, addr, 0, world.settle(60));
+    const int read = world.access(kOpNone, 0, 0, 0);
+    if (!world.run()) return false;
+    Bench& bench = world.bench;
+    const StatusBits stat = world.stat(st);
+    if (!expect(bench, stat.tap_reset && stat.count == 0 && !stat.busy, "STATUS after Test-Logic-Reset")) return false;
+    if (!check_capture(bench, world.acc(poll), kAccNone, 0, 0, "previous access after the TAP reset")) return false;
+    if (!check_capture(bench, world.acc(read), kAccDone, 0, 0x0BADF00D, "read after the TAP reset")) return false;
+    return expect(bench, world.port.log.size() == 2, "phantom or replayed access");
+}
+
+// TRST* while the master waits for the response, and TRST* at the launch itself
+// (before the clk side can see the request): at most one access each.
+bool test_trst_mid_access(const std::string& variant, bool at_launch) {
+    World world(std::string(at_launch ? "trst_at_launch_" : "trst_mid_access_") + variant, 63,
+                clocking_for(variant, 63));
+    world.port.resp_lo = world.port.resp_hi = 50;
+    if (!world.start()) return false;
+    Bench& bench = world.bench;
+    Host& host = world.host();
+    const uint32_t addr = win_addr(kWinRam, 0x66);
+    host.ir_scan(kInsnAccess);
+    world.access(kOpWrite, 0xF, addr, 0xFEEDBEEF, 0);
+    bool pulled = false;
+    if (at_launch) {
+        bench.on_tck_fall = [&]() {
+            if (!pulled && bench.model.req_level()) {
+                bench.set_trst_n(false);
+                pulled = true;
+            }
+        };
+    }
+    if (!world.run()) return false;
+    if (!at_launch) {
+        for (int i = 0; i < 200 && bench.model.master_state() != kWaitResp; ++i) {
+            if (!bench.run_clk(1)) return false;
+        }
+        if (!expect(bench, bench.model.master_state() == kWaitResp, "master not in WAIT_RESP")) return false;
+        bench.set_trst_n(false);
+        pulled = true;
+    }
+    bench.on_tck_fall = nullptr;
+    if (!bench.run_clk(7)) return false;
+    bench.set_trst_n(true);
+    host.state = kTestLogicReset;
+    host.queue.clear();
+    host.reset_tap(5);
+    host.idle(world.settle(50));
+    host.ir_scan(kInsnStatus);
+    const int st = world.status(0);
+    host.ir_scan(kInsnAccess);
+    const int poll = world.access(kOpRead, 0, addr, 0, world.settle(50));
+    const int read = world.access(kOpNone, 0, 0, 0);
+    if (!world.run()) return false;
+    const StatusBits stat = world.stat(st);
+    if (!expect(bench, pulled && stat.tap_reset && stat.count == 0, "STATUS after TRST*")) return false;
+    if (!check_capture(bench, world.acc(poll), kAccNone, 0, 0, "previous access after TRST*")) return false;
+    const uint32_t want = at_launch ? PortModel::initial_word(addr) : 0xFEEDBEEF;
+    if (!check_capture(bench, world.acc(read), kAccDone, 0, want, "read after TRST*")) return false;
+    return expect(bench, world.port.log.size() == (at_launch ? 1u : 2u), "phantom or replayed access");
+}
+
+// TRST* in the middle of a DR scan: no Update, no access; IDCODE selected afterwards.
+bool test_trst_during_scan(const std::string& variant) {
+    World world("trst_during_scan_" + variant, 65, clocking_for(variant, 65));
+    if (!world.start()) return false;
+    Bench& bench = world.bench;
+    Host& host = world.host();
+    host.ir_scan(kInsnAccess);
+    world.access(kOpWrite, 0xF, win_addr(kWinRam, 0x12), 0x12345678, 0);
+    int shifts = 0;
+    bool pulled = false;
+    bench.on_tck_fall = [&]() {
+        if (bench.model.tap_state() == kShiftDr && ++shifts == 40 && !pulled) {
+            bench.set_trst_n(false);
+            host.queue.clear();
+            pulled = true;
+        }
+    };
+    if (!world.run()) return false;
+    bench.on_tck_fall = nullptr;
+    if (!bench.run_clk(10)) return false;
+    bench.set_trst_n(true);
+    if (!bench.run_clk(60)) return false;
+    host.state = kTestLogicReset;
+    host.reset_tap(5);
+    const int id = host.dr_scan(0, kLenIdcode);
+    host.ir_scan(kInsnStatus);
+    const int st = world.status(0);
+    if (!world.run()) return false;
+    if (!expect(bench, pulled && uint32_t(host.result(id)) == world.params.idcode, "IDCODE after TRST* in a scan")) {
+        return false;
+    }
+    if (!expect(bench, world.stat(st).tap_reset && world.stat(st).count == 0, "STATUS after TRST*")) return false;
+    return expect(bench, world.port.log.empty(), "a scan cut by TRST* reached the port");
+}
+
+// TRST* release: the first two rising edges after it are still in reset. TMS low then
+// high on those two edges leaves an early (or late) release in another state than
+// Test-Logic-Reset, which the IDCODE scan that follows shows on TDO.
+bool test_trst_release(const std::string& variant) {
+    World world("trst_release_" + variant, 67, clocking_for(variant, 67));
+    if (!world.start()) return false;
+    Bench& bench = world.bench;
+    Host& host = world.host();
+    std::mt19937_64 rng(67 + g_run_options.seed);
+    for (int round = 0; round < 12; ++round) {
+        host.ir_scan(kInsnBypass);
+        if (!world.run()) return false;
+        bench.set_trst_n(false);
+        if (!bench.run_clk(2 + rng() % 9)) return false;
+        bench.set_trst_n(true);
+        if (!bench.run_clk(rng() % 3)) return false;
+        host.push(false);
+        host.push(true);
+        host.state = kTestLogicReset;
+        const int id = host.dr_scan(0, kLenIdcode);
+        if (!world.run()) return false;
+        if (uint32_t(host.result(id)) != world.params.idcode) {
+            return bench.fail("IDCODE scan after TRST* release, round " + std::to_string(round));
+        }
+    }
+    return true;
+}
+
+// ---------------------------------------------------------------- random
+
+// Random scans of every register with random idle (overruns included), STATUS clears,
+// Pause-DR visits, random port latency and answers, rst pulses, Test-Logic-Reset and
+// TRST*: the model checks TDO and the master port throughout.
+bool test_random_ops(const std::string& variant) {
+    World world("random_ops_" + variant, 71, clocking_for(variant, 71));
+    std::mt19937_64 rng(71 + g_run_options.seed);
+    PortModel& port = world.port;
+    port.grant_lo = 0;
+    port.grant_hi = 6;
+    port.resp_lo = 1;
+    port.resp_hi = 8;
+    port.timeout_cycles = 30;
+    port.latency_changed();
+    if (!world.start()) return false;
+    Bench& bench = world.bench;
+    Host& host = world.host();
+    uint64_t overruns = 0, lost = 0;
+    bool was_overrun = false;
+    uint32_t was_state = kAccNone;
+    bench.on_tck_fall = [&]() {
+        if (bench.model.overrun() && !was_overrun) ++overruns;
+        if (bench.model.access_state() == kAccLost && was_state != kAccLost) ++lost;
+        was_overrun = bench.model.overrun();
+        was_state = bench.model.access_state();
+    };
+    // rst pulses at random clk cycles, so some land in mid-access.
+    int rst_hold = 0;
+    world.hook = [&]() {
+        if (rst_hold > 0) {
+            if (--rst_hold == 0) bench.rst = false;
+        } else if (rng() % 3000 == 0) {
+            bench.rst = true;
+            rst_hold = 1 + int(rng() % 3);
+        }
+    };
+    uint32_t insn = kInsnIdcode;
+    const uint32_t windows[] = {kWinRam, kWinRam, kWinRam, kWinRegs, kWinDecode, kWinTimeout};
+    for (int round = 0; round < 300; ++round) {
+        const int ops = 8 + int(rng() % 12);
+        for (int i = 0; i < ops; ++i) {
+            const uint32_t pick = uint32_t(rng() % 24);
+            if (pick < 2) {
+                insn = uint32_t(rng() % 32);
+                host.ir_scan(insn);
+            } else if (pick < 5) {
+                insn = kInsnAccess;
+                host.ir_scan(insn);
+            } else if (pick < 7) {
+                insn = kInsnStream;
+                host.ir_scan(insn);
+            } else if (pick == 7) {
+                insn = kInsnStatus;
+                host.ir_scan(insn);
+                host.dr_scan(rng() & 0xBF, kLenStatus);
+            } else {
+                const uint32_t addr = win_addr(windows[rng() % 6], uint32_t(rng() % 256));
+                const uint32_t op = (rng() % 5 == 0) ? uint32_t(rng() % 4) : (rng() & 1) ? kOpRead : kOpWrite;
+                const u128 bits = insn == kInsnStatus ? u128(rng() & 0xBF)
+                                                      : access_value(op, uint32_t(rng() % 16), addr, uint32_t(rng()));
+                // The register length follows the instruction; now and then a scan is
+                // cut short or overlong, or visits Pause-DR.
+                int scan_len = dr_length(insn);
+                if (rng() % 12 == 0) scan_len = 1 + int(rng() % 80);
+                host.dr_scan(bits, scan_len, (rng() % 8 == 0) ? int(rng() % scan_len) : -1);
+            }
+            host.idle(int(rng() % 5));
+        }
+        const uint32_t event = uint32_t(rng() % 12);
+        if (event == 0) {
+            host.reset_tap(5);
+            insn = kInsnIdcode;
+        }
+        if (!world.run()) return false;
+        if (event == 1) {
+            if (!bench.run_clk(rng() % 40)) return false;
+            bench.set_trst_n(false);
+            if (!bench.run_clk(1 + rng() % 5)) return false;
+            bench.set_trst_n(true);
+            host.state = kTestLogicReset;
+            host.reset_tap(5);
+            insn = kInsnIdcode;
+        } else if (event == 2) {
+            if (!bench.run_clk(rng() % 100)) return false;
+        }
+    }
+    world.hook = nullptr;
+    bench.rst = false;
+    if (!world.run()) return false;
+    std::printf("random_ops_%s: %llu tck cycles, %zu accesses at the port, %llu overruns, %llu LOST, %s\n",
+                variant.c_str(), (unsigned long long)bench.tck_cycles, port.log.size(), (unsigned long long)overruns,
+                (unsigned long long)lost, bench.clocking.name().c_str());
+    return expect(bench, port.log.size() > 500 && overruns > 0 && lost > 0,
+                  "random run made too few accesses, or no overrun or LOST answer");
+}
+
+const std::vector<std::string> kVariants = {"r4", "r5", "r8", "rand"};
+
+struct Registrations {
+    Registrations() {
+        registry()["idcode_random_state"] = test_idcode_random_state;
+        registry()["ir_capture"] = test_ir_capture;
+        registry()["bypass"] = test_bypass;
+        registry()["dr_lengths"] = test_dr_lengths;
+        registry()["overrun_stream"] = test_overrun_stream;
+        registry()["stream_wrap"] = test_stream_wrap;
+        registry()["stream_phase_sweep"] = test_stream_phase_sweep;
+        // Port answering in 3 cycles (the guard's bound): the measured target at clk/4.
+        registry()["stream_load_r4"] = [] { return test_stream_load("r4", 0, 3, 3); };
+        registry()["stream_load_r5"] = [] { return test_stream_load("r5", 0, 3, 3); };
+        registry()["stream_load_r8"] = [] { return test_stream_load("r8", 2, 1, 6); };
+        registry()["stream_load_rand"] = [] { return test_stream_load("rand", 0, 1, 3); };
+        for (const std::string& variant : kVariants) {
+            registry()["tap_walk_" + variant] = [variant] { return test_tap_walk(variant); };
+            registry()["access_basic_" + variant] = [variant] { return test_access_basic(variant); };
+            registry()["random_ops_" + variant] = [variant] { return test_random_ops(variant); };
+        }
+        for (const std::string& variant : {std::string("r4"), std::string("rand")}) {
+            registry()["overrun_update_" + variant] = [variant] { return test_overrun_update(variant); };
+            registry()["rst_in_issue_" + variant] = [variant] { return test_rst_in_issue(variant); };
+            registry()["rst_in_wait_" + variant] = [variant] { return test_rst_in_wait(variant); };
+            registry()["rst_in_ack_" + variant] = [variant] { return test_rst_in_ack(variant); };
+            registry()["rst_stale_response_" + variant] = [variant] { return test_rst_stale_response(variant); };
+            registry()["tlr_mid_access_" + variant] = [variant] { return test_tlr_mid_access(variant); };
+            registry()["trst_mid_access_" + variant] = [variant] { return test_trst_mid_access(variant, false); };
+            registry()["trst_at_launch_" + variant] = [variant] { return test_trst_mid_access(variant, true); };
+            registry()["trst_during_scan_" + variant] = [variant] { return test_trst_during_scan(variant); };
+            registry()["trst_release_" + variant] = [variant] { return test_trst_release(variant); };
+        }
+    }
+};
+Registrations g_registrations;
+
+}  // namespace
+
+}  // namespace jtag
