@@ -579,15 +579,18 @@ Units
      - in: ``clk``, ``rst``, ``irq_line``, ``vector_fetch``, ``limit``
        [CNT_W]; out: ``pending``, ``ev_answered``, ``ev_withdrawn``,
        ``ev_unanswered``, ``ev_served``, ``ev_latency`` [CNT_W],
-       ``ev_service`` [CNT_W]
+       ``ev_service`` [CNT_W], ``answer_ready``
      - one line: previous sample, state register, wait/service counter; the
        ``ev_*`` outputs describe this cycle's event (from the state and the
-       inputs), ``ev_latency`` is ``L`` or the unanswered wait
+       inputs), ``ev_latency`` is ``L`` or the unanswered wait;
+       ``answer_ready`` is the line's "a fetch now answers me", from its
+       registers alone (``ev_answered = answer_ready & vector_fetch``)
    * - ``ki_stats``
      - ``IRQ_W``, ``CNT_W``
      - in: ``clk``, ``rst``, the ``ev_*`` vectors of all lines (latencies
-       packed, line *i* at bits ``i*CNT_W``), ``threshold``, ``bin_width``,
-       ``clear_stats``, ``record_clear``; out: every statistic, the alarm
+       packed, line *i* at bits ``i*CNT_W``), ``answer_ready`` of all lines,
+       ``vector_fetch``, ``threshold``, ``bin_width``, ``clear_stats``,
+       ``record_clear``; out: every statistic, the alarm
        events ``alarm_latency``, ``alarm_unanswered``, the record fields and
        valid bit, the stamp
      - statistics, histogram, alarm events, first-alarm record, cycle stamp
@@ -604,6 +607,15 @@ Units
      - parameter checks, vector-fetch decode, instances
 
 Internal port names may be refined by the RTL; the top-level ports may not.
+
+Timing structure of ``ki_stats``: the minimum, maximum and maximum service time
+compare each line's value with the other lines' and with the statistic from
+registers, and this cycle's events only pick the winner at the end; the sum and
+each histogram bin are kept as a base register plus the previous cycle's total
+still to be added, and read as the saturated sum of the two, which equals the
+statistic as defined above in every cycle. The answered-latency sums are formed
+from ``answer_ready`` while the address compare of the fetch settles; the fetch
+gates them last.
 Constants (offsets, field positions, state codes, ID, parameter bounds, reset
 values) are in ``rtl/kite_irqmon/ki_defs.vh``, included in each module after
 its port list.
