@@ -677,9 +677,14 @@ A C++ reference model written from this specification is compared with every
 output of the design in every cycle after the first reset edge. The
 block-level Verilator harness runs two instances of the MIPS-I instruction-set
 model of the guard's harness, the shadow fed only through ``shd_in``, on the
-GCD routine and on random instruction streams on fixed seeds, with random
-memory pauses, idle cycles whose unqualified outputs differ at random, flipped
-shadow output bits, register self-tests, group enables changed in operation,
-resets in operation and a small ``COUNT_W`` build for saturation, at every
-``DELAY`` from 0 to 3, with the bound checkers compiled in and a random initial
-state.
+GCD routine and on random instruction streams on fixed seeds (half of them with
+interrupts enabled and a handler at the vector, so the interrupt bit steers both
+copies), with random memory pauses, idle cycles whose unqualified outputs differ
+at random, flipped shadow output bits, a perturbed shadow input, register
+self-tests, register writes in the cycle of an event, group enables changed in
+operation, resets in operation and a saturated count, at every ``DELAY`` from 0
+to 3 (one build each; the ``DELAY`` 1 build has every other parameter away from
+its default, a 3-bit ``COUNT_W`` among them), with the bound checkers compiled
+in and a random initial state. ``kl_compare`` has a unit test of its own against
+the model's compare rules, and every parameter value just outside its range is
+checked to stop elaboration with its rule's name.

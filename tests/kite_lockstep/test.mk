@@ -1,0 +1,132 @@
+# kite_lockstep block-level tests: the bench, cores and reference model compiled once into a
+# library, linked into one Verilator build per DELAY from 0 to 3; the DELAY 1 build also has
+# every other parameter away from its default, with a 3-bit count for saturation. Every test
+# of every build runs from random initial state; the reset test on several seeds.
+KL_TB_DIR := tests/kite_lockstep
+KL_RTL := $(shell cat rtl/kite_lockstep/kite_lockstep.f 2>/dev/null)
+KL_SVA := $(shell cat rtl/kite_lockstep/sva/kite_lockstep_sva.f 2>/dev/null)
+KL_LIB_SRCS := $(KL_TB_DIR)/kl_model.cpp $(KL_TB_DIR)/program_gen.cpp $(KL_TB_DIR)/lockstep_bench.cpp \
+	$(KL_TB_DIR)/lockstep_tests.cpp tests/top/mips_iss.cpp
+KL_HEADERS := $(wildcard $(KL_TB_DIR)/*.h) tests/top/mips_iss.h
+KL_CXXFLAGS := -std=c++17 -O1 -Wall -Wextra -I$(KL_TB_DIR) -Itests/top \
+	-DHARNESS_CASES_DIR=\"$(CURDIR)/tests/cases\"
+KL_LIB := $(BUILD)/kite_lockstep/lib/libkl_tb.a
+KL_RUN_ARGS := +verilator+rand+reset+2
+KL_SEED := 11
+KL_IDLE_SEEDS := 1 2 3 4 5 6 7 8
+# Tests that fail because the design disagrees with the specification, as <build>:<test>,
+# each with its line in the known-issues list; they run and report but do not fail the target.
+KL_KNOWN_ISSUES :=
+
+# Parameter range checks: each value outside the specification's range must stop
+# elaboration with the rule's module name; each range end must elaborate.
+KL_BAD_PARAMS := DELAY=-1 DELAY=4 IN_W=34 IN_W=65 ADDR_W=11 ADDR_W=31 AUX_W=0 AUX_W=33 COUNT_W=1 COUNT_W=33
+KL_EDGE_PARAMS := DELAY=0 DELAY=3 IN_W=35 IN_W=64 ADDR_W=12 ADDR_W=30 AUX_W=1 AUX_W=32 COUNT_W=2 COUNT_W=32
+
+KL_BUILDS := d0 d1 d2 d3
+KL_PARAMS_d0 := DELAY=0
+KL_PARAMS_d1 := DELAY=1 IN_W=40 ADDR_W=16 AUX_W=32 COUNT_W=3
+KL_PARAMS_d2 := DELAY=2
+KL_PARAMS_d3 := DELAY=3
+
+$(BUILD)/kite_lockstep/lib/%.o: $(KL_TB_DIR)/%.cpp $(KL_HEADERS)
+	@mkdir -p $(dir $@)
+	g++ $(KL_CXXFLAGS) -c $< -o $@
+
+$(BUILD)/kite_lockstep/lib/mips_iss.o: tests/top/mips_iss.cpp tests/top/mips_iss.h
+	@mkdir -p $(dir $@)
+	g++ $(KL_CXXFLAGS) -c $< -o $@
+
+$(KL_LIB): $(patsubst %.cpp,$(BUILD)/kite_lockstep/lib/%.o,$(notdir $(KL_LIB_SRCS)))
+	rm -f $@
+	ar rcs $@ $^
+
+define KL_BUILD_RULE
+$(BUILD)/kite_lockstep/$(1)/Vkite_lockstep: $(KL_LIB) $(KL_TB_DIR)/dut_verilator.cpp $(KL_HEADERS) \
+		$(KL_RTL) $(KL_SVA) rtl/kite_lockstep/kl_defs.vh
+	@test -s rtl/kite_lockstep/kite_lockstep.f || { echo "FAIL no rtl/kite_lockstep/kite_lockstep.f"; exit 1; }
+	@test -s rtl/kite_lockstep/sva/kite_lockstep_sva.f || { echo "FAIL no rtl/kite_lockstep/sva/kite_lockstep_sva.f"; exit 1; }
+	@mkdir -p $(BUILD)/kite_lockstep/$(1)
+	@# Verilator's own makefile does not see the library change: relink every time.
+	rm -f $$@
+	$(VERILATOR) $(VL_SIM_FLAGS) $(BUILD)/kite_lockstep/$(1) -Irtl/kite_lockstep -Irtl/common \
+		--top-module kite_lockstep -o Vkite_lockstep $(addprefix -G,$(KL_PARAMS_$(1))) \
+		-CFLAGS -I$(CURDIR)/$(KL_TB_DIR) -CFLAGS -I$(CURDIR)/tests/top \
+		$(addprefix -CFLAGS -DHARNESS_,$(KL_PARAMS_$(1))) \
+		$(KL_RTL) $(KL_SVA) $(KL_TB_DIR)/dut_verilator.cpp $(CURDIR)/$(KL_LIB)
+endef
+$(foreach build,$(KL_BUILDS),$(eval $(call KL_BUILD_RULE,$(build))))
+
+KL_BINS := $(foreach build,$(KL_BUILDS),$(BUILD)/kite_lockstep/$(build)/Vkite_lockstep)
+
+# Unit test of the compare: kl_compare alone with its bound checkers, against the model's rules.
+KL_UNIT_COMPARE := $(BUILD)/kite_lockstep/unit_compare/Vkl_compare
+$(KL_UNIT_COMPARE): $(KL_TB_DIR)/unit_compare.cpp $(KL_TB_DIR)/kl_model.cpp $(KL_TB_DIR)/kl_model.h \
+		$(KL_RTL) $(KL_SVA) rtl/kite_lockstep/kl_defs.vh
+	@test -s rtl/kite_lockstep/kite_lockstep.f || { echo "FAIL no rtl/kite_lockstep/kite_lockstep.f"; exit 1; }
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(VL_SIM_FLAGS) $(dir $@) -Irtl/kite_lockstep -Irtl/common --top-module kl_compare \
+		-o Vkl_compare -CFLAGS -I$(CURDIR)/$(KL_TB_DIR) $(filter %kl_compare.v,$(KL_RTL)) \
+		$(filter %kl_compare_sva.sv,$(KL_SVA)) $(KL_TB_DIR)/unit_compare.cpp $(KL_TB_DIR)/kl_model.cpp
+
+# Builds the binaries $(JOBS) at a time, then runs every test of every build, $(JOBS) at a
+# time and the longest first, one log each; a known issue reports its verdict without
+# failing. The reset test runs once per seed of KL_IDLE_SEEDS.
+.PHONY: test-kite_lockstep test-kite_lockstep-model test-kite_lockstep-params
+test-kite_lockstep: test-kite_lockstep-params
+	@$(MAKE) --no-print-directory -j$(JOBS) $(KL_BINS) $(KL_UNIT_COMPARE)
+	@$(KL_UNIT_COMPARE) $(KL_RUN_ARGS) +verilator+seed+$(KL_SEED) > $(dir $(KL_UNIT_COMPARE))run.log 2>&1 \
+		&& grep -E "^(FIGURE|PASS)" $(dir $(KL_UNIT_COMPARE))run.log \
+		|| { grep -E "^(FIGURE|FAIL)" $(dir $(KL_UNIT_COMPARE))run.log | head -n 20; echo "FAIL kl_compare unit"; exit 1; }
+	@set -o pipefail; for build in $(KL_BUILDS); do \
+		bin=$(BUILD)/kite_lockstep/$$build/Vkite_lockstep; \
+		tests=$$($$bin --list) || { echo "FAIL $$bin --list"; exit 1; }; \
+		[ -n "$$tests" ] || { echo "FAIL $$bin lists no tests"; exit 1; }; \
+		for test in $$tests; do \
+			if [ $$test = lockstep_reset_idle ]; then seeds="$(KL_IDLE_SEEDS)"; else seeds=$(KL_SEED); fi; \
+			for seed in $$seeds; do echo "$$build $$test $$seed"; done; \
+		done; \
+	done | awk '{ print ($$2 == "lockstep_false_alarm" ? 0 : 1), $$0 }' | sort -s -k1,1n | cut -d' ' -f2- | \
+	xargs -P $(JOBS) -L 1 sh -c \
+		'bin=$(BUILD)/kite_lockstep/$$0/Vkite_lockstep; log=$(BUILD)/kite_lockstep/$$0/$$1.$$2.log; \
+		known=no; for issue in $(KL_KNOWN_ISSUES); do [ "$$issue" = "$$0:$$1" ] && known=yes; done; \
+		if timeout 300 $$bin $$1 $(KL_RUN_ARGS) +verilator+seed+$$2 > $$log 2>&1 && grep -q "^PASS" $$log; then \
+			grep -E "^(FIGURE|PASS)" $$log | sed "s/^/$$0: /"; \
+			[ $$known = yes ] && echo "known issue $$0:$$1: passes now"; exit 0; \
+		else \
+			grep -E "^(FIGURE|FAIL)" $$log | head -n 20 | sed "s/^/$$0: /"; \
+			if [ $$known = yes ]; then echo "known issue $$0:$$1: still fails (log: $$log)"; exit 0; fi; \
+			echo "FAIL $$0 $$1 seed $$2 (log: $$log)"; exit 1; \
+		fi'
+	@echo "test-kite_lockstep: PASS"
+
+# The bench and tests with a second reference model standing in for the design.
+$(BUILD)/kite_lockstep/model/Vlockstep: $(KL_LIB) $(KL_TB_DIR)/dut_model.cpp $(KL_HEADERS)
+	@mkdir -p $(dir $@)
+	g++ $(KL_CXXFLAGS) -o $@ $(KL_TB_DIR)/dut_model.cpp $(KL_LIB)
+
+test-kite_lockstep-model: $(BUILD)/kite_lockstep/model/Vlockstep
+	@for test in $$($< --list); do \
+		$< $$test +verilator+seed+$(KL_SEED) > $(dir $<)$$test.log 2>&1 \
+			&& grep -E "^(FIGURE|PASS)" $(dir $<)$$test.log \
+			|| { grep -E "^(FIGURE|FAIL)" $(dir $<)$$test.log; echo "FAIL $$test"; exit 1; }; \
+	done
+
+test-kite_lockstep-params:
+	@mkdir -p $(BUILD)/kite_lockstep; refused=0; built=0; status=0; \
+	for param in $(KL_BAD_PARAMS); do \
+		name=kite_lockstep_$${param%%=*}_out_of_range; \
+		if $(VERILATOR) --lint-only -Irtl/kite_lockstep -Irtl/common --top-module kite_lockstep -G$$param \
+			$(KL_RTL) > $(BUILD)/kite_lockstep/param.log 2>&1; then \
+			echo "FAIL $$param elaborates"; status=1; \
+		elif grep -q "'$$name'" $(BUILD)/kite_lockstep/param.log; then refused=$$((refused + 1)); \
+		else echo "FAIL $$param refused without $$name"; status=1; fi; \
+	done; \
+	for param in $(KL_EDGE_PARAMS); do \
+		if $(VERILATOR) --lint-only -Wno-fatal -Irtl/kite_lockstep -Irtl/common --top-module kite_lockstep \
+			-G$$param $(KL_RTL) > $(BUILD)/kite_lockstep/param.log 2>&1; then built=$$((built + 1)); \
+		else echo "FAIL $$param (a range end) does not elaborate"; status=1; fi; \
+	done; \
+	echo "FIGURE parameter values outside their range refused by name   $$refused of $(words $(KL_BAD_PARAMS))"; \
+	echo "FIGURE parameter range ends elaborated                        $$built of $(words $(KL_EDGE_PARAMS))"; \
+	[ $$status = 0 ] && echo "PASS test-kite_lockstep-params" || { echo "FAIL test-kite_lockstep-params"; exit 1; }
