@@ -167,11 +167,12 @@ module ks_mem_port_sva #(
       && (m_ram_we == (s_mem_req ? s_mem_we : 4'b0000)))
   else $error("scrub: master request not passed through to the RAM port");
 
-  // The environment's side of the hold rule.
-  m_master_request_held :
-  assume property (@(posedge clk) disable iff (rst || !seen_reset_reg)
-      master_paused_reg |-> (!s_mem_req || !master_hold_break))
-  else $error("scrub environment: paused master changed its request");
+  // A paused master that changes its request is legal input (the guard above
+  // forwards a core's hold break that way, enables zero): the scrubber passes
+  // it on as it is, so it is a case to reach, not a rule of the environment.
+  c_master_hold_break :
+  cover property (@(posedge clk) disable iff (rst || !seen_reset_reg)
+      master_paused_reg && s_mem_req && master_hold_break);
 
   // One owner per transfer, and the enables each owner drives.
   a_one_owner_per_transfer :
