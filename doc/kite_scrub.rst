@@ -507,7 +507,11 @@ apart, so two consecutive pass completions are at most
 
 cycles apart, and the first pass after the end of init completes within
 ``T_pass`` cycles. Each write-back issued during the pass adds at most
-``FORCE_AFTER + 1`` cycles. With the defaults (N = 2048, INTERVAL 0,
+``FORCE_AFTER + 1`` cycles: with *K* write-backs between two pass completions
+the bound is ``T_pass + K x (FORCE_AFTER + 1)``. INTERVAL 0 or 1 with
+FORCE_AFTER 0 gives every cycle to the scrub engine and none to the master;
+a system with a running master sets FORCE_AFTER at least 1 or INTERVAL at
+least 2. With the defaults (N = 2048, INTERVAL 0,
 FORCE_AFTER 255) ``T_pass`` is 524,288 cycles (10.5 ms at 50 MHz), at a cost to
 the master of one cycle in 256.
 
@@ -829,8 +833,10 @@ properties, reset-qualified):
   ``s_mem_req`` is low in *t* (then ``m_ram_req`` is low) or the master broke
   its own hold rule; ``m_ram_we`` is zero whenever ``m_ram_req`` is low;
 * master port: ``s_mem_grant`` implies ``s_mem_req`` and ``m_ram_grant`` and
-  owner MASTER; the master's request stays stable while paused (checked as an
-  assumption on the environment);
+  owner MASTER. A paused master normally holds its request, but a withdrawal
+  and a changed request are both legal inputs (the guard forwards a core's
+  hold break as a changed request with enables zero, and drops its request in
+  an abort): the checkers count them as cover points and never fail on them;
 * one owner per transfer: at most one of the master grant, a scrub-read grant,
   a write-back grant and an init grant in a cycle; ``m_ram_we`` is ``1111``
   under INIT, zero under SCRUB, the slot's lanes under WRITEBACK;
@@ -894,8 +900,10 @@ Targets and the make targets that measure them
        write-back / per idle-cycle scrub read
      - at most 1 / 0
      - ``make test`` (block-level harness)
-   * - full pass under full master load, zero-wait RAM, no write-back
-     - at most ``N x (max(INTERVAL, 1) + FORCE_AFTER)`` cycles
+   * - full pass under full master load, zero-wait RAM, no write-back / *K*
+       write-backs in the pass
+     - at most ``N x (max(INTERVAL, 1) + FORCE_AFTER)`` cycles / that plus
+       ``K x (FORCE_AFTER + 1)``
      - ``make test`` (block-level harness)
    * - injected single-bit errors corrected and counted; double-bit errors
        reported, never miscorrected (100,000 injections or more)
