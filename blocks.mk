@@ -2,7 +2,7 @@
 # A block <b> has rtl/<b>/<b>.f (its RTL, shared cells of rtl/common/ included),
 # rtl/<b>/sva/<b>_sva.f (its bound checkers), tests/<b>/test.mk (defines test-<b>)
 # and flow/<b>/ (config.mk, constraint.sdc). A block joins BLOCKS once its RTL lands.
-BLOCKS ?= kite_jtag kite_irqmon kite_lockstep
+BLOCKS ?= kite_jtag kite_irqmon kite_lockstep kite_scrub
 
 BLOCK_INCLUDES = -Irtl/$(1) $(if $(wildcard rtl/common),-Irtl/common)
 
