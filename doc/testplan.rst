@@ -88,9 +88,10 @@ What the expression figure does not see, from the Verilator 5.052 used here:
   combination cannot occur.
 
 Exclusions live in ``tests/coverage/exclusions.txt``, one line each with the quoted source and
-the reason. The elaboration-time parameter checks in ``kite_guard`` are generate blocks that a
-legal build never instantiates; Verilator gives them no coverage point, so they need no
-exclusion.
+the reason. The elaboration-time parameter checks in ``kite_guard`` and ``kg_watchdog`` are
+generate blocks that a legal build never instantiates; Verilator gives them no coverage point,
+so they need no exclusion. The list holds no entry at present: the watchdog's wait field is its
+count zero-extended, with no saturation arm left to exclude.
 
 Cover points
 ============
@@ -135,6 +136,21 @@ other tests, the random ones above all, usually hit it too.
    * - ``cp_core_hold_drop``
      - the paused core dropped its request
      - ``hold_drop``
+   * - ``cp_core_hold_data_word``
+     - the paused core kept address and enables of a word store and changed its write data; the
+       changed store went out with enables zero
+     - ``hold_data_word``
+   * - ``cp_core_hold_data_half``
+     - the same for a halfword store
+     - ``hold_data_half``
+   * - ``cp_core_hold_data_byte``
+     - the same for a byte store
+     - ``hold_data_byte``
+   * - ``cp_core_hold_read_data_ignored``
+     - the paused core kept address and enables of a read, changed its write data and was still
+       paused: not compared, a continuation (the bound checkers and the model check that no hold
+       break follows)
+     - ``hold_data_read``
    * - ``cp_dbg_steals_core_cycle``
      - a bring-up access was granted the memory cycle (not aborted) while the core was paused
        for it
@@ -179,6 +195,10 @@ other tests, the random ones above all, usually hit it too.
      - the paused core changed its address in the abort cycle; the new request is completed by
        the abort
      - ``hold_break_abort_write``
+   * - ``cp_core_hold_data_abort``
+     - the paused core changed a store's write data in the abort cycle; the changed store is
+       completed by the abort with enables zero
+     - ``hold_data_abort_write``
    * - ``cp_dbg_resp_okay``
      - bring-up response OKAY
      - ``gcd_dbg_lat0``

@@ -34,13 +34,22 @@
 #                                                           kg_watchdog_sva a_watchdog_abort_after_timeout,
 #                                                           a_watchdog_no_early_abort,
 #                                                           a_watchdog_abort_at_timeout, a_watchdog_count
-#   memory-port request stable while un-granted, except abort and hold-break cycles, and a
-#   hold break forwarded with enables zero
+#   memory-port request stable while un-granted, except abort and hold-break cycles (hold
+#   break modelled from the core port: address, enables or a write's data changed, or the
+#   request dropped), and a hold break forwarded with enables zero
 #       kite_guard stable, stable_small: stable_port        kg_formal_twins_sva
 #                                                           a_twin_port_stable_hold_break_read;
 #                                                           without the enables-zero part:
 #                                                           kite_guard_sva a_top_port_stable,
 #                                                           kg_arbiter_sva a_arbiter_port_stable
+#   a paused write whose data changed goes out with enables zero in that cycle (core owner)
+#       kite_guard hold, hold_small: hold_data_break        kg_formal_twins_sva a_twin_hold_data_break
+#                                                           (also kite_guard_sva a_top_data_break_no_write)
+#   PROTOCOL charged once: a core record carries PROTOCOL exactly when its request began with
+#   a hold break (a write's data change included; a paused read's data change is none) or a
+#   pending drop
+#       kite_guard hold, hold_small: hold_protocol_once     kg_formal_twins_sva a_twin_hold_protocol_once
+#                                                           (also kite_guard_sva a_top_protocol_charged_once)
 #   idle in every cycle from a reset edge until the first request with rst low
 #       kite_guard idle: idle_until_request                 kg_formal_twins_sva a_twin_idle_until_request
 #   idle at most 4 cycles after the first edge at which rst is sampled high
@@ -72,15 +81,17 @@
 #
 # kite_guard cover_small (bounded cover, smtbmc) reaches the abort with a grant in the same
 # cycle, a bring-up TIMEOUT response, a blocked protected write, a protected write by a
-# request checked before arming, a forwarded hold break, and the three cover_bu_* points;
+# request checked before arming, a forwarded hold break, a paused write's data change
+# forwarded with enables zero, a paused read's data change on the port, and the three
+# cover_bu_* points;
 # cover_bringup reaches those three under the bring-up environment at the proofs' parameters
 # (a bring-up RAM access answered at the bound with the core requesting, a core pause for it,
 # and the end of the idle window with rst low and no request since reset).
 
 SBY ?= sby
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_TOP_TASKS := safe safe_default pause abort stable idle latency cost safe_small abort_small \
-	stable_small cover_small cover_bringup
+FORMAL_TOP_TASKS := safe safe_default pause abort stable hold idle latency cost safe_small abort_small \
+	stable_small hold_small cover_small cover_bringup
 FORMAL_UNIT_TASKS := watchdog watchdog_min arbiter dbg_port trace trace_min regs
 FORMAL_PROOFS := $(addprefix kite_guard_,$(FORMAL_TOP_TASKS)) $(addprefix kg_units_,$(FORMAL_UNIT_TASKS))
 FORMAL_SRCS := $(RTL_SRCS) rtl/kg_defs.vh $(wildcard formal/*.sv formal/*.sby)

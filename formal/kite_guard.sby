@@ -1,7 +1,8 @@
 # Top-level proofs of the properties that span units. Default parameters with
 # PROTECT_TOP = 64 so that the protected-write rule is live; safe_default repeats
 # the safety group at the shipping PROTECT_TOP = 0, and the *_small tasks at the
-# smallest widths, TIMEOUT = 2, TRACE_DEPTH = 2 and the whole RAM protected.
+# smallest widths, TIMEOUT = 2, TRACE_DEPTH = 2 and the whole RAM protected. hold
+# and hold_small prove the data part of the core's hold rule.
 # latency and cost add the bring-up environment (zero-wait memory, host
 # handshake), and cover_bringup shows their conditions reachable under it at the
 # same parameters. Each prove task keeps the assertions of its own group (label
@@ -12,12 +13,14 @@ safe_default: shipping prove safe_group
 pause: full prove pause_group
 abort: full prove abort_group
 stable: full prove stable_group
+hold: full prove hold_group
 idle: full prove idle_group
 latency: full_bringup prove latency_group
 cost: full_bringup prove cost_group
 safe_small: small prove safe_group
 abort_small: small prove abort_group
 stable_small: small prove stable_group
+hold_small: small prove hold_group
 cover_small: small cover
 cover_bringup: full_bringup cover
 
@@ -42,6 +45,7 @@ safe_group: chformal -assert -remove c:* c:safe_* %d
 pause_group: chformal -assert -remove c:* c:pause_* %d
 abort_group: chformal -assert -remove c:* c:abort_* %d
 stable_group: chformal -assert -remove c:* c:stable_* %d
+hold_group: chformal -assert -remove c:* c:hold_* %d
 idle_group: chformal -assert -remove c:* c:idle_* %d
 latency_group: chformal -assert -remove c:* c:latency_* %d
 cost_group: chformal -assert -remove c:* c:cost_* %d

@@ -102,11 +102,17 @@ module kite_guard_props #(
   reg boot_meta_reg;
   reg boot_sync_reg;
   reg armed_reg;
-  // Core request model: paused in the previous cycle, with the request it held.
+  // Core request model: paused in the previous cycle, with the request it held (a write's
+  // data too); PROTOCOL charged to the current request, and a drop not yet charged.
   reg core_paused_reg;
   reg [ADDR_W-1:0] core_held_addr_reg;
   reg [3:0] core_held_we_reg;
+  reg [31:0] core_held_wdata_reg;
   reg core_start_armed_reg;
+  reg core_drop_pending_reg;
+  reg core_protocol_reg;
+  // Port owner in the previous cycle, by the Arbiter section's rules.
+  reg owner_dbg_prev_reg;
   // Bring-up model: an accepted request not yet answered, as accepted.
   reg dbg_pending_reg;
   reg [ADDR_W-1:0] dbg_addr_reg;
@@ -119,7 +125,6 @@ module kite_guard_props #(
   reg [ADDR_W-1:0] addr_prev_reg;
   reg [3:0] we_prev_reg;
   reg [31:0] wdata_prev_reg;
-  reg [31:0] core_wdata_prev_reg;
   // Bring-up host: waiting for s_dbg_grant with the request it presented, or an accepted
   // request not yet answered.
   reg host_waiting_reg;
@@ -141,9 +146,15 @@ module kite_guard_props #(
   reg access_zero_wait_reg;
   reg access_paused_reg;
 
+  wire core_same_place;
+  wire core_continuation;
   wire core_first;
   wire core_armed_now;
   wire core_hold_break;
+  wire core_data_break;
+  wire core_read_continuation;
+  wire core_protocol_now;
+  wire owner_dbg;
   wire port_ungranted;
   wire port_in_ram;
   wire port_alias;
@@ -160,11 +171,23 @@ module kite_guard_props #(
   wire dbg_first_req;
   wire idle_now;
 
-  assign core_first = s_core_req & ~(core_paused_reg & (s_core_addr_next == core_held_addr_reg) &
-      (s_core_we_next == core_held_we_reg));
-  assign core_hold_break = core_paused_reg & ~(s_core_req & (s_core_addr_next == core_held_addr_reg)
-      & (s_core_we_next == core_held_we_reg));
+  // Hold rule: a paused write (held enables not zero, legal or not) holds its data too; the
+  // data of a paused read is not compared.
+  assign core_same_place = core_paused_reg & s_core_req & (s_core_addr_next == core_held_addr_reg) &
+      (s_core_we_next == core_held_we_reg);
+  assign core_continuation = core_same_place &
+      ((core_held_we_reg == 4'b0000) | (s_core_wdata == core_held_wdata_reg));
+  assign core_first = s_core_req & ~core_continuation;
+  assign core_hold_break = core_paused_reg & ~core_continuation;
+  assign core_data_break = core_same_place & ~core_continuation;
+  assign core_read_continuation = core_continuation & (core_held_we_reg == 4'b0000);
+  assign core_protocol_now = core_first ? (core_hold_break | core_drop_pending_reg) :
+      core_protocol_reg;
   assign core_armed_now = core_first ? armed_reg : core_start_armed_reg;
+  // Locked to last cycle's owner after an un-granted cycle outside reset; otherwise the
+  // bring-up wins unless it owned the port last cycle and the core requests.
+  assign owner_dbg = (ungranted_prev_reg & ~rst_prev_reg) ? owner_dbg_prev_reg :
+      (u_dut.u_dbg_port.dreq_valid & ~(s_core_req & owner_dbg_prev_reg));
 
   assign port_ungranted = m_mem_req & ~m_mem_grant;
   assign port_in_ram = (m_mem_addr[ADDR_W-1:ADDR_W-3] == KG_WINDOW_RAM);
@@ -180,9 +203,10 @@ module kite_guard_props #(
       (m_mem_we == 4'b1100) | (m_mem_we == 4'b1111);
   // The abort cycle is the one after TIMEOUT consecutive un-granted cycles.
   assign abort_cycle = (wait_reg == WAIT_ABORT);
-  // Write data is outside the core's hold rule, so a changed core write data passes through.
+  // A paused write's data is held by the hold rule; only a core owner's paused read, whose data
+  // is not compared, may show other write data.
   assign port_stable = m_mem_req & (m_mem_addr == addr_prev_reg) & (m_mem_we == we_prev_reg) &
-      ((m_mem_wdata == wdata_prev_reg) | (s_core_wdata != core_wdata_prev_reg));
+      ((m_mem_wdata == wdata_prev_reg) | (~owner_dbg & core_read_continuation));
 
   // The bring-up request's check at accept, with the protection state of that cycle.
   assign dbg_in_ram = (s_dbg_addr[ADDR_W-1:ADDR_W-3] == KG_WINDOW_RAM);
@@ -222,11 +246,12 @@ module kite_guard_props #(
     addr_prev_reg <= m_mem_addr;
     we_prev_reg <= m_mem_we;
     wdata_prev_reg <= m_mem_wdata;
-    core_wdata_prev_reg <= s_core_wdata;
     if (s_core_req & ~s_core_grant) begin
       core_held_addr_reg <= s_core_addr_next;
-      core_held_we_reg   <= s_core_we_next;
+      core_held_we_reg <= s_core_we_next;
+      core_held_wdata_reg <= s_core_wdata;
     end
+    if (s_core_req) core_protocol_reg <= core_protocol_now;
     if (core_first) core_start_armed_reg <= armed_reg;
     if (s_dbg_req & s_dbg_grant) begin
       dbg_addr_reg <= s_dbg_addr;
@@ -238,6 +263,8 @@ module kite_guard_props #(
       boot_sync_reg <= 1'b0;
       armed_reg <= 1'b0;
       core_paused_reg <= 1'b0;
+      core_drop_pending_reg <= 1'b0;
+      owner_dbg_prev_reg <= 1'b0;
       dbg_pending_reg <= 1'b0;
       wait_reg <= {WAIT_W{1'b0}};
       quiet_reg <= 1'b1;
@@ -250,6 +277,9 @@ module kite_guard_props #(
       boot_sync_reg <= boot_meta_reg;
       armed_reg <= armed_reg | boot_sync_reg;
       core_paused_reg <= s_core_req & ~s_core_grant;
+      if (s_core_req) core_drop_pending_reg <= 1'b0;
+      else if (core_hold_break) core_drop_pending_reg <= 1'b1;
+      owner_dbg_prev_reg <= owner_dbg;
       if (s_dbg_req & s_dbg_grant) dbg_pending_reg <= 1'b1;
       else if (s_dbg_rvalid) dbg_pending_reg <= 1'b0;
       if (!port_ungranted) wait_reg <= {WAIT_W{1'b0}};
@@ -318,10 +348,26 @@ module kite_guard_props #(
       abort_wait_bound : assert (wait_reg != WAIT_PAST);
     end
     if (checks_on_reg & ~rst_prev_reg & ungranted_prev_reg) begin
-      // A hold break forwards the core's changed request as a read (or drops the request).
+      // A hold break of the core owner (address, enables or a write's data changed, or the
+      // request dropped) forwards the changed request as a read, or drops the request.
       stable_port :
-      assert (abort_cycle | (core_hold_break & (m_mem_addr == s_core_addr_next) &
+      assert (abort_cycle | (~owner_dbg & core_hold_break & (m_mem_addr == s_core_addr_next) &
           (m_mem_we == 4'b0000)) | port_stable);
+    end
+    if (checks_on_reg & ~rst) begin
+      // Hold rule for a paused write's data: with the core on the port, the changed write goes
+      // out in that cycle with enables zero (no request in the abort cycle, which abort_exact
+      // proves to be the watchdog's abort_now), so the changed data never reaches a bank.
+      hold_data_break :
+      assert (~(core_data_break & ~owner_dbg) | ((m_mem_req | u_dut.u_watchdog.abort_now) &
+          (m_mem_addr == s_core_addr_next) & (m_mem_wdata == s_core_wdata) &
+          (m_mem_we == 4'b0000)));
+      // Charged once: the one record of a core request carries PROTOCOL exactly when the
+      // request began with a hold break (a write's data change included) or a pending drop; a
+      // paused read's data change begins nothing.
+      hold_protocol_once :
+      assert (~(u_dut.rec_valid & (u_dut.rec_data[KG_REC_OWNER_BIT] == KG_OWNER_CORE)) |
+          ((u_dut.rec_data[KG_REC_CODE_LSB+:3] == KG_FAULT_PROTOCOL) == core_protocol_now));
     end
     if (checks_on_reg) begin
       // Reset and idle: idle in every cycle from a reset edge until the first request (core or
@@ -360,6 +406,11 @@ module kite_guard_props #(
       cover_protected_continuation :
       cover (port_protected_write & port_is_core_request & armed_reg);
       cover_hold_break_forwarded : cover (ungranted_prev_reg & core_hold_break & m_mem_req);
+      cover_hold_data_break :
+      cover (ungranted_prev_reg & core_data_break & ~owner_dbg & m_mem_req & (m_mem_we == 4'b0000));
+      cover_hold_read_data_change :
+      cover (ungranted_prev_reg & core_read_continuation & ~owner_dbg &
+          (m_mem_wdata != wdata_prev_reg));
       // Under the bring-up environment too: a bring-up access answered at the bound while the
       // core requests, the core paused once for it, and the idle window ending with rst low.
       cover_bu_latency_met :

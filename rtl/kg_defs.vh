@@ -65,7 +65,7 @@ localparam [7:0] KG_REG_TRACE_CTRL = 8'h0B;
 localparam [7:0] KG_REG_CYCLE = 8'h0C;
 localparam [7:0] KG_REG_TRACE_BASE = 8'h80;
 
-localparam [31:0] KG_ID_VALUE = 32'h4B47_0001;
+localparam [31:0] KG_ID_VALUE = 32'h4B47_0100;
 localparam [7:0] KG_FAULT_MASK_RESET = 8'h3E;
 localparam [1:0] KG_TRACE_CTRL_REARM_BIT = 2'd0;
 localparam [1:0] KG_TRACE_CTRL_FREEZE_BIT = 2'd1;

@@ -1,6 +1,6 @@
 // Core-side request checker: classifies the core request in the cycle it is
-// presented, tracks the last paused request for the hold rule and charges a
-// hold break or a dropped request as PROTOCOL to the request that follows.
+// presented, tracks the last paused request (a write's data included) for the
+// hold rule and charges a hold break or a dropped request as PROTOCOL.
 module kg_req_check #(
     parameter integer ADDR_W = 30,
     parameter integer RAM_BYTES_LOG2 = 13,
@@ -35,6 +35,7 @@ module kg_req_check #(
   // paused_reg is set, and every edge that sets paused_reg also loads these.
   reg [ADDR_W-1:0] held_addr_reg;
   reg [3:0] held_we_reg;
+  reg [31:0] held_wdata_reg;
   reg [2:0] held_code_reg;
 
   wire [2:0] class_code;
@@ -47,6 +48,8 @@ module kg_req_check #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire core_paused;
+  wire held_is_write;
+  wire same_request;
   wire continuation;
   wire hold_break;
 
@@ -64,8 +67,13 @@ module kg_req_check #(
       .we_safe(class_we_safe)
   );
 
-  assign continuation = paused_reg & s_core_req & (s_core_addr_next == held_addr_reg) &
-      (s_core_we_next == held_we_reg);
+  // A paused write holds its data too; a paused read's data carries nothing.
+  // Both compares take the port against registers and sit side by side, so
+  // the data compare adds no depth in series on the core path.
+  assign held_is_write = (held_we_reg != 4'b0000);
+  assign same_request = (s_core_addr_next == held_addr_reg) & (s_core_we_next == held_we_reg) &
+      (~held_is_write | (s_core_wdata == held_wdata_reg));
+  assign continuation = paused_reg & s_core_req & same_request;
   assign hold_break = paused_reg & ~continuation;
 
   // A continuation keeps its held code, so nothing (protection arming
@@ -112,8 +120,9 @@ module kg_req_check #(
   always @(posedge clk) begin
     if (core_paused) begin
       held_addr_reg <= s_core_addr_next;
-      held_we_reg   <= s_core_we_next;
-      held_code_reg <= creq_code;
+      held_we_reg    <= s_core_we_next;
+      held_wdata_reg <= s_core_wdata;
+      held_code_reg  <= creq_code;
     end
   end
 endmodule

@@ -14,15 +14,18 @@ module kg_watchdog #(
 
   localparam integer COUNT_W = $clog2(TIMEOUT + 1);
   localparam [COUNT_W-1:0] COUNT_LIMIT = TIMEOUT[COUNT_W-1:0];
-  // The saturation compare runs at integer width, which holds the count of any
-  // TIMEOUT and the wait field alike, whichever of the two is wider.
-  localparam integer COMPARE_W = 32;
-  localparam [COMPARE_W-1:0] WAIT_MAX_WIDE = {{(COMPARE_W - KG_REC_WAIT_W) {1'b0}}, KG_WAIT_MAX};
+
+  // The legal TIMEOUT range keeps the count within the record's wait field, so
+  // the field is the count itself and never needs to saturate.
+  generate
+    if (COUNT_W > KG_REC_WAIT_W) begin : g_bad_timeout
+      kg_watchdog_TIMEOUT_above_wait_field u_bad_param ();
+    end
+  endgenerate
 
   reg [COUNT_W-1:0] count_reg;
   reg [COUNT_W-1:0] count_next;
   wire port_waiting;
-  wire [COMPARE_W-1:0] count_wide;
 
   assign port_waiting = port_req & ~port_grant;
   // From the register alone, so abort_now (and m_mem_req through it) never
@@ -49,8 +52,11 @@ module kg_watchdog #(
     end
   end
 
-  // Saturation acts only for a TIMEOUT above 511, outside the specified range;
-  // within it the count always fits the 9-bit field.
-  assign count_wide = {{(COMPARE_W - COUNT_W) {1'b0}}, count_reg};
-  assign wait_count = (count_wide > WAIT_MAX_WIDE) ? KG_WAIT_MAX : count_wide[KG_REC_WAIT_W-1:0];
+  generate
+    if (COUNT_W == KG_REC_WAIT_W) begin : g_wait_full
+      assign wait_count = count_reg;
+    end else begin : g_wait_extended
+      assign wait_count = {{(KG_REC_WAIT_W - COUNT_W) {1'b0}}, count_reg};
+    end
+  endgenerate
 endmodule

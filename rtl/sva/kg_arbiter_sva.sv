@@ -76,9 +76,12 @@ module kg_arbiter_sva #(
     model_core_grant = !model_owner_dbg && creq_valid && ((model_req && m_mem_grant) || abort_now);
     model_dbg_done = model_owner_dbg && dreq_valid && ((model_req && m_mem_grant) || abort_now);
     // A locked core owner whose request changed has broken its hold rule in this cycle.
+    // A locked core write also breaks its hold by changing its data; a read's
+    // data is not held.
     model_hold_break = lock_reg && !lock_owner_dbg_reg
         && ((creq_valid != prev_creq_valid_reg) || (creq_addr != prev_creq_addr_reg)
-            || (creq_we_orig != prev_creq_we_orig_reg));
+            || (creq_we_orig != prev_creq_we_orig_reg)
+            || ((prev_creq_we_orig_reg != 4'b0000) && (creq_wdata != prev_creq_wdata_reg)));
     if (!model_owner_dbg && (creq_code != KG_FAULT_NONE)) model_rec_code = creq_code;
     else if (abort_now) model_rec_code = KG_FAULT_TIMEOUT;
     else model_rec_code = KG_FAULT_NONE;
@@ -124,7 +127,8 @@ module kg_arbiter_sva #(
       !m_mem_req |-> (m_mem_we == 4'b0000))
   else $error("arbiter: m_mem_we %b with m_mem_req low", m_mem_we);
 
-  // Write data is outside the core's hold rule, so a core owner changing it is passed through.
+  // A core owner's changed data is passed through: a read's data is not held, and a
+  // write's change is a hold break.
   a_arbiter_port_stable :
   assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
       (m_mem_req && !m_mem_grant) |=> abort_now || model_hold_break

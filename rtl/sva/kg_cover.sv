@@ -13,6 +13,7 @@ module kg_cover #(
     input wire s_core_req,
     input wire [ADDR_W-1:0] s_core_addr_next,
     input wire [3:0] s_core_we_next,
+    input wire [31:0] s_core_wdata,
     input wire s_core_grant,
     input wire s_core_pause,
     input wire s_dbg_req,
@@ -54,11 +55,14 @@ module kg_cover #(
   // Previous-cycle values, for the edges and the hold-rule changes below.
   logic [ADDR_W-1:0] core_addr_prev_reg;
   logic [3:0] core_we_prev_reg;
+  logic [31:0] core_wdata_prev_reg;
   logic fault_prev_reg;
   logic frozen_prev_reg;
   logic armed_prev_reg;
   logic core_addr_changed;
   logic core_we_changed;
+  logic core_data_changed;
+  logic core_store_data_blocked;
   logic fault_rose;
   logic frozen_rose;
   logic frozen_fell;
@@ -67,6 +71,7 @@ module kg_cover #(
   always_ff @(posedge clk) begin
     core_addr_prev_reg <= s_core_addr_next;
     core_we_prev_reg <= s_core_we_next;
+    core_wdata_prev_reg <= s_core_wdata;
     fault_prev_reg <= fault;
     frozen_prev_reg <= trace_frozen;
     armed_prev_reg <= protect_armed_reg;
@@ -83,6 +88,11 @@ module kg_cover #(
     core_we_legal = kg_legal_we(s_core_we_next);
     core_addr_changed = s_core_addr_next != core_addr_prev_reg;
     core_we_changed = s_core_we_next != core_we_prev_reg;
+    core_data_changed = s_core_wdata != core_wdata_prev_reg;
+    // The core presents its paused store again with only the write data changed, and the port
+    // carries it with enables zero.
+    core_store_data_blocked = s_core_req && !core_addr_changed && !core_we_changed
+        && core_data_changed && m_mem_req && (m_mem_we == 4'b0000);
     fault_rose = fault && !fault_prev_reg;
     frozen_rose = trace_frozen && !frozen_prev_reg;
     frozen_fell = !trace_frozen && frozen_prev_reg;
@@ -131,6 +141,24 @@ module kg_cover #(
       && core_we_changed));
   cp_core_hold_drop :
   cover property (@(posedge clk) disable iff (rst) s_core_pause ##1 !s_core_req);
+  // Hold rule for a paused store's data, per store width, and a paused read's data (not
+  // compared).
+  cp_core_hold_data_word :
+  cover property (@(posedge clk) disable iff (rst)
+      s_core_pause ##1 (core_store_data_blocked && (s_core_we_next == 4'b1111)));
+  cp_core_hold_data_half :
+  cover property (@(posedge clk) disable iff (rst)
+      s_core_pause ##1 (core_store_data_blocked
+      && ((s_core_we_next == 4'b0011) || (s_core_we_next == 4'b1100))));
+  cp_core_hold_data_byte :
+  cover property (@(posedge clk) disable iff (rst)
+      s_core_pause ##1 (core_store_data_blocked && $onehot(
+      s_core_we_next
+  )));
+  cp_core_hold_read_data_ignored :
+  cover property (@(posedge clk) disable iff (rst)
+      s_core_pause ##1 (s_core_req && !core_addr_changed && (s_core_we_next == 4'b0000)
+      && (core_we_prev_reg == 4'b0000) && core_data_changed && s_core_pause));
 
   // Arbiter: cycle steal, same-word writes, a bring-up request behind a core in wait states.
   // Each counts a transfer only with m_mem_req high: an abort completes an access without one.
@@ -173,6 +201,10 @@ module kg_cover #(
   cp_core_hold_break_abort :
   cover property (@(posedge clk) disable iff (rst)
       s_core_pause ##1 (abort_now && s_core_req && core_addr_changed && s_core_grant));
+  cp_core_hold_data_abort :
+  cover property (@(posedge clk) disable iff (rst)
+      s_core_pause ##1 (abort_now && s_core_req && !core_addr_changed && !core_we_changed
+      && (s_core_we_next != 4'b0000) && core_data_changed && s_core_grant && (m_mem_we == 4'b0000)));
 
   // Bring-up responses and register writes.
   cp_dbg_resp_okay :
@@ -234,6 +266,7 @@ bind kite_guard kg_cover #(
     .s_core_req(s_core_req),
     .s_core_addr_next(s_core_addr_next),
     .s_core_we_next(s_core_we_next),
+    .s_core_wdata(s_core_wdata),
     .s_core_grant(s_core_grant),
     .s_core_pause(s_core_pause),
     .s_dbg_req(s_dbg_req),

@@ -1,5 +1,6 @@
 // Bound checker for kite_guard: concurrent twins of formal properties that the other checkers
-// state only in a weaker form, from the specification's Memory port, Arbiter and Reset sections.
+// state only in a weaker form, from the specification's Memory port, Hold rule, Arbiter and Reset
+// sections.
 module kg_formal_twins_sva #(
     parameter integer ADDR_W = 30,
     parameter integer RAM_BYTES_LOG2 = 13,
@@ -10,7 +11,9 @@ module kg_formal_twins_sva #(
     input wire rst,
     input wire s_core_req,
     input wire [ADDR_W-1:0] s_core_addr_next,
+    input wire [3:0] s_core_we_next,
     input wire [31:0] s_core_wdata,
+    input wire s_core_grant,
     input wire s_core_pause,
     input wire [31:0] s_core_rdata,
     input wire s_dbg_req,
@@ -27,7 +30,8 @@ module kg_formal_twins_sva #(
     input wire [2:0] fault_code,
     input wire trace_frozen,
     input wire protect_armed_reg,
-    input wire creq_hold_break,
+    input wire rec_valid,
+    input wire [95:0] rec_data,
     input wire abort_now,
     input wire [8:0] wait_count,
     input wire dreq_valid,
@@ -48,6 +52,26 @@ module kg_formal_twins_sva #(
   always_ff @(posedge clk) if (rst) seen_reset_reg <= 1'b1;
 
   logic port_ungranted;
+  // The core's hold rule from the core port alone, as the top checker models it: a paused
+  // cycle holds address, enables and a write's data; the next cycle presents them again (a
+  // continuation) or breaks the hold, by a change or by dropping the request.
+  logic core_paused_reg;
+  logic [ADDR_W-1:0] core_held_addr_reg;
+  logic [3:0] core_held_we_reg;
+  logic [31:0] core_held_wdata_reg;
+  logic core_drop_pending_reg;
+  logic core_protocol_reg;
+  logic core_same_place;
+  logic core_continuation;
+  logic core_first;
+  logic core_hold_break;
+  logic core_data_break;
+  logic core_read_continuation;
+  logic core_protocol_now;
+  // Port owner by the Arbiter section's rules: locked after an un-granted cycle outside reset.
+  logic ungranted_prev_reg;
+  logic owner_dbg_prev_reg;
+  logic owner_dbg;
   logic dbg_ram_none;
   logic dbg_accept_memory;
   logic dbg_first_req;
@@ -71,6 +95,17 @@ module kg_formal_twins_sva #(
 
   always_comb begin
     port_ungranted = m_mem_req && !m_mem_grant;
+    core_same_place = core_paused_reg && s_core_req && (s_core_addr_next == core_held_addr_reg)
+        && (s_core_we_next == core_held_we_reg);
+    core_continuation = core_same_place &&
+        kg_write_data_held(core_held_we_reg, core_held_wdata_reg, s_core_wdata);
+    core_first = s_core_req && !core_continuation;
+    core_hold_break = core_paused_reg && !core_continuation;
+    core_data_break = core_same_place && !core_continuation;
+    core_read_continuation = core_continuation && (core_held_we_reg == 4'b0000);
+    core_protocol_now = core_first ? (core_hold_break || core_drop_pending_reg) : core_protocol_reg;
+    owner_dbg = (ungranted_prev_reg && !rst_prev_reg) ? owner_dbg_prev_reg
+        : (dreq_valid && !(s_core_req && owner_dbg_prev_reg));
     dbg_ram_none = kg_in_ram(30'(s_dbg_addr), ADDR_W) &&
         (kg_check_code(30'(s_dbg_addr), s_dbg_we, protect_armed_reg, ADDR_W, RAM_BYTES_LOG2,
                        PROTECT_TOP) == KG_FAULT_NONE);
@@ -85,6 +120,14 @@ module kg_formal_twins_sva #(
 
   always_ff @(posedge clk) begin
     rst_prev_reg <= rst;
+    ungranted_prev_reg <= port_ungranted;
+    // Held request: loaded in every paused cycle, read only while core_paused_reg is set.
+    if (s_core_req && !s_core_grant) begin
+      core_held_addr_reg <= s_core_addr_next;
+      core_held_we_reg <= s_core_we_next;
+      core_held_wdata_reg <= s_core_wdata;
+    end
+    if (s_core_req) core_protocol_reg <= core_protocol_now;
     if (rst && (!seen_reset_reg || !rst_prev_reg)) begin
       idle_window_reg <= 1'b1;
       idle_cycle_reg  <= 3'd0;
@@ -95,12 +138,19 @@ module kg_formal_twins_sva #(
       if (idle_cycle_reg == 3'(IdleBound)) idle_window_reg <= 1'b0;
     end
     if (rst) begin
+      core_paused_reg <= 1'b0;
+      core_drop_pending_reg <= 1'b0;
+      owner_dbg_prev_reg <= 1'b0;
       quiet_reg <= 1'b1;
       host_waiting_reg <= 1'b0;
       dbg_outstanding_reg <= 2'd0;
       latency_active_reg <= 1'b0;
       access_open_reg <= 1'b0;
     end else begin
+      core_paused_reg <= s_core_req && !s_core_grant;
+      if (s_core_req) core_drop_pending_reg <= 1'b0;
+      else if (core_hold_break) core_drop_pending_reg <= 1'b1;
+      owner_dbg_prev_reg <= owner_dbg;
       if (s_core_req || s_dbg_req) quiet_reg <= 1'b0;
       host_waiting_reg <= s_dbg_req && !s_dbg_grant;
       dbg_outstanding_reg <= dbg_outstanding_reg + 2'(s_dbg_req && s_dbg_grant) - 2'(s_dbg_rvalid);
@@ -127,23 +177,44 @@ module kg_formal_twins_sva #(
     end
   end
 
-  // A core that breaks its hold rule on the port it owns has its changed request forwarded
-  // with enables zero, so the exception to request stability never carries a write. Write
-  // data is outside the core's hold rule, so a changed core write data is passed through.
+  // A core that breaks its hold rule on the port it owns (address, enables or a write's data
+  // changed, or the request dropped) has its changed request forwarded with enables zero, so
+  // the exception to request stability never carries a write; only a core owner's paused
+  // read, whose data is not compared, may show other write data.
   a_twin_port_stable_hold_break_read :
   assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
       (m_mem_req && !m_mem_grant) |=> abort_now
-      || (creq_hold_break && (m_mem_addr == s_core_addr_next) && (m_mem_we == 4'b0000))
-      || (m_mem_req && $stable(
+      || (!owner_dbg && core_hold_break && (m_mem_addr == s_core_addr_next)
+      && (m_mem_we == 4'b0000)) || (m_mem_req && $stable(
       m_mem_addr
   ) && $stable(
       m_mem_we
   ) && ($stable(
       m_mem_wdata
-  ) || !$stable(
-      s_core_wdata
-  ))))
+  ) || (!owner_dbg && core_read_continuation))))
   else $error("twin: memory-port request changed while un-granted, or a hold break wrote");
+
+  // Hold rule for a paused write's data: with the core on the port, the changed write goes
+  // out in that cycle with enables zero (no request in the abort cycle).
+  a_twin_hold_data_break :
+  assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
+      (core_data_break && !owner_dbg) |-> ((m_mem_req || abort_now)
+      && (m_mem_addr == s_core_addr_next) && (m_mem_wdata == s_core_wdata)
+      && (m_mem_we == 4'b0000)))
+  else $error("twin: a paused write's changed data was forwarded with enables %b", m_mem_we);
+
+  // Charged once: a core record carries PROTOCOL exactly when its request began with a hold
+  // break (a write's data change included) or a pending drop.
+  a_twin_hold_protocol_once :
+  assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
+      (rec_valid && (rec_data[KG_REC_OWNER_BIT] == KG_OWNER_CORE))
+      |-> ((rec_data[KG_REC_CODE_LSB+:3] == KG_FAULT_PROTOCOL) == core_protocol_now))
+  else
+    $error(
+        "twin: core record code %0d, PROTOCOL expected %b",
+        rec_data[KG_REC_CODE_LSB+:3],
+        core_protocol_now
+    );
 
   // Reset and idle: idle in every cycle from a reset edge until the first request after reset.
   a_twin_idle_until_request :
@@ -191,7 +262,9 @@ bind kite_guard kg_formal_twins_sva #(
     .rst(rst),
     .s_core_req(s_core_req),
     .s_core_addr_next(s_core_addr_next),
+    .s_core_we_next(s_core_we_next),
     .s_core_wdata(s_core_wdata),
+    .s_core_grant(s_core_grant),
     .s_core_pause(s_core_pause),
     .s_core_rdata(s_core_rdata),
     .s_dbg_req(s_dbg_req),
@@ -208,7 +281,8 @@ bind kite_guard kg_formal_twins_sva #(
     .fault_code(fault_code),
     .trace_frozen(trace_frozen),
     .protect_armed_reg(protect_armed_reg),
-    .creq_hold_break(u_req_check.creq_hold_break),
+    .rec_valid(rec_valid),
+    .rec_data(rec_data),
     .abort_now(u_watchdog.abort_now),
     .wait_count(u_watchdog.wait_count),
     .dreq_valid(u_dbg_port.dreq_valid),

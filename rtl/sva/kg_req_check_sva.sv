@@ -1,5 +1,6 @@
 // Bound checker for kg_req_check, from the specification's Hold rule and once-per-request section.
-// A shadow of the paused request and the drop-pending flag predicts every checked-request field.
+// A shadow of the paused request (a write's data included) and the drop-pending flag predicts
+// every checked-request field.
 module kg_req_check_sva #(
     parameter integer ADDR_W = 30,
     parameter integer RAM_BYTES_LOG2 = 13,
@@ -37,11 +38,15 @@ module kg_req_check_sva #(
   logic drop_pending_reg;
   logic [ADDR_W-1:0] held_addr_reg;
   logic [3:0] held_we_reg;
+  logic [31:0] held_wdata_reg;
   logic [2:0] held_code_reg;
 
   logic model_alias;
   logic model_protected;
   logic [2:0] model_class_code;
+  logic model_same_place;
+  logic model_data_break;
+  logic model_read_data_change;
   logic model_continuation;
   logic model_hold_break;
   logic model_first;
@@ -53,8 +58,14 @@ module kg_req_check_sva #(
                                        RAM_BYTES_LOG2, PROTECT_TOP);
     model_class_code = kg_check_code(30'(s_core_addr_next), s_core_we_next, protect_armed, ADDR_W,
                                      RAM_BYTES_LOG2, PROTECT_TOP);
-    model_continuation = paused_reg && s_core_req && (s_core_addr_next == held_addr_reg)
+    // Address and enables held: the data alone then decides between continuation and break.
+    model_same_place = paused_reg && s_core_req && (s_core_addr_next == held_addr_reg)
         && (s_core_we_next == held_we_reg);
+    model_continuation = model_same_place &&
+        kg_write_data_held(held_we_reg, held_wdata_reg, s_core_wdata);
+    model_data_break = model_same_place && !model_continuation;
+    model_read_data_change = model_same_place && (held_we_reg == 4'b0000)
+        && (s_core_wdata != held_wdata_reg);
     model_hold_break = paused_reg && !model_continuation;
     model_first = s_core_req && !model_continuation;
     if (model_continuation) model_code = held_code_reg;
@@ -73,7 +84,8 @@ module kg_req_check_sva #(
     end
     if (s_core_req && !core_grant) begin
       held_addr_reg <= s_core_addr_next;
-      held_we_reg   <= s_core_we_next;
+      held_we_reg <= s_core_we_next;
+      held_wdata_reg <= s_core_wdata;
       held_code_reg <= model_code;
     end
   end
@@ -121,15 +133,36 @@ module kg_req_check_sva #(
   assert property (@(posedge clk) disable iff (rst || !seen_reset_reg) creq_first == model_first)
   else $error("req_check: creq_first %b, expected %b", creq_first, model_first);
 
-  // Model-free form: a paused request presented again unchanged is not a new request.
+  // Model-free form: a paused request presented again unchanged (a write with its data) is not
+  // a new request.
   a_req_check_one_first_per_request :
   assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
       (s_core_req && !core_grant) ##1 (s_core_req && $stable(
       s_core_addr_next
   ) && $stable(
       s_core_we_next
-  )) |-> !creq_first)
+  ) && (s_core_we_next == 4'b0000 || $stable(
+      s_core_wdata
+  ))) |-> !creq_first)
   else $error("req_check: second first cycle for one paused request");
+
+  // A paused write whose data changed is a hold break: a new request, PROTOCOL, no write.
+  a_req_check_data_break :
+  assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
+      model_data_break |-> (creq_hold_break && creq_first && (creq_code == KG_FAULT_PROTOCOL)
+      && (creq_we == 4'b0000)))
+  else
+    $error(
+        "req_check: paused write's data changed %h -> %h without a hold break",
+        held_wdata_reg,
+        s_core_wdata
+    );
+
+  // A paused read's data is not compared: its change alone is a continuation.
+  a_req_check_read_data_ignored :
+  assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
+      model_read_data_change |-> (!creq_hold_break && !creq_first))
+  else $error("req_check: a paused read's data change was taken as a hold break");
 
   a_req_check_hold_break :
   assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
@@ -144,6 +177,10 @@ module kg_req_check_sva #(
 
   c_req_check_drop_charged :
   cover property (@(posedge clk) disable iff (rst) s_core_req && drop_pending_reg);
+  c_req_check_data_break :
+  cover property (@(posedge clk) disable iff (rst) model_data_break);
+  c_req_check_read_data_change :
+  cover property (@(posedge clk) disable iff (rst) model_read_data_change);
   c_req_check_protect_during_pause :
   cover property (@(posedge clk) disable iff (rst) model_continuation && model_protected);
 

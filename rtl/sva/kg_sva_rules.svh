@@ -59,3 +59,10 @@ function automatic logic [2:0] kg_check_code(
     kg_check_code = KG_FAULT_PROTECTED;
   else kg_check_code = KG_FAULT_NONE;
 endfunction
+
+// The data part of the hold rule: a paused write (held enables not zero, legal or not) holds
+// its data; the data of a paused read is not compared.
+function automatic logic kg_write_data_held(
+    input logic [3:0] held_enables, input logic [31:0] held_wdata, input logic [31:0] wdata);
+  kg_write_data_held = (held_enables == 4'b0000) || (wdata == held_wdata);
+endfunction

@@ -62,14 +62,23 @@ module kite_guard_sva #(
 
   logic port_ungranted;
   // The core's hold rule, modelled from the core port alone rather than taken from the request
-  // checker: a paused cycle holds the request, and the next cycle either presents it again (a
-  // continuation) or breaks the hold; any other request is a first cycle.
+  // checker: a paused cycle holds the request (a write's data too), and the next cycle either
+  // presents it again (a continuation) or breaks the hold; any other request is a first cycle.
   logic core_paused_reg;
   logic [ADDR_W-1:0] core_held_addr_reg;
   logic [3:0] core_held_we_reg;
+  logic [31:0] core_held_wdata_reg;
+  logic core_same_place;
   logic core_continuation;
   logic core_first;
   logic core_hold_break;
+  logic core_data_break;
+  logic core_read_data_change;
+  // PROTOCOL is charged to a request that starts with a hold break or a pending drop, and kept
+  // by its continuations; each request has one record, at its completion.
+  logic core_drop_pending_reg;
+  logic core_protocol_reg;
+  logic core_protocol_now;
   logic port_alias;
   logic port_protected_write;
   logic core_armed_now;
@@ -100,10 +109,16 @@ module kite_guard_sva #(
     port_alias = kg_alias(30'(m_mem_addr), ADDR_W, RAM_BYTES_LOG2);
     port_protected_write = m_mem_req && (m_mem_we != 4'b0000) &&
         kg_protected_word(30'(m_mem_addr), ADDR_W, RAM_BYTES_LOG2, PROTECT_TOP);
-    core_continuation = core_paused_reg && s_core_req && (s_core_addr_next == core_held_addr_reg)
+    core_same_place = core_paused_reg && s_core_req && (s_core_addr_next == core_held_addr_reg)
         && (s_core_we_next == core_held_we_reg);
+    core_continuation = core_same_place &&
+        kg_write_data_held(core_held_we_reg, core_held_wdata_reg, s_core_wdata);
     core_first = s_core_req && !core_continuation;
     core_hold_break = core_paused_reg && !core_continuation;
+    core_data_break = core_same_place && !core_continuation;
+    core_read_data_change = core_same_place && (core_held_we_reg == 4'b0000)
+        && (s_core_wdata != core_held_wdata_reg);
+    core_protocol_now = core_first ? (core_hold_break || core_drop_pending_reg) : core_protocol_reg;
     core_armed_now = core_first ? protect_armed_reg : core_start_armed_reg;
     port_is_core_request = s_core_req && (m_mem_addr == s_core_addr_next)
         && (m_mem_we == s_core_we_next);
@@ -133,11 +148,14 @@ module kite_guard_sva #(
     // Held request: loaded in every paused cycle, read only while core_paused_reg is set.
     if (s_core_req && !s_core_grant) begin
       core_held_addr_reg <= s_core_addr_next;
-      core_held_we_reg   <= s_core_we_next;
+      core_held_we_reg <= s_core_we_next;
+      core_held_wdata_reg <= s_core_wdata;
     end
+    if (s_core_req) core_protocol_reg <= core_protocol_now;
     if (dbg_accept) dbg_start_armed_reg <= protect_armed_reg;
     if (rst) begin
       core_paused_reg <= 1'b0;
+      core_drop_pending_reg <= 1'b0;
       ungranted_prev_reg <= 1'b0;
       owner_dbg_prev_reg <= 1'b0;
       host_waiting_reg <= 1'b0;
@@ -147,6 +165,8 @@ module kite_guard_sva #(
       idle_seen_reg <= 1'b0;
     end else begin
       core_paused_reg <= s_core_req && !s_core_grant;
+      if (s_core_req) core_drop_pending_reg <= 1'b0;
+      else if (core_hold_break) core_drop_pending_reg <= 1'b1;
       ungranted_prev_reg <= port_ungranted;
       owner_dbg_prev_reg <= owner_dbg;
       host_waiting_reg <= s_dbg_req && !s_dbg_grant;
@@ -207,8 +227,9 @@ module kite_guard_sva #(
       : ((m_mem_addr == s_core_addr_next) && (m_mem_wdata == s_core_wdata)))
   else $error("top: memory port does not show the %s request", owner_dbg ? "bring-up" : "core");
 
-  // Write data is outside the core's hold rule, so a core owner's changed write data is passed
-  // through; a bring-up request's data comes from its slot and stays.
+  // A paused write's data is held by the hold rule (a change is a hold break); only a paused
+  // read's data, which is not compared, may change on the port. A bring-up request's data comes
+  // from its slot and stays.
   a_top_port_stable :
   assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
       port_ungranted |=> abort_now || (core_hold_break && (m_mem_addr == s_core_addr_next))
@@ -218,10 +239,42 @@ module kite_guard_sva #(
       m_mem_we
   ) && ($stable(
       m_mem_wdata
-  ) || (!owner_dbg && !$stable(
-      s_core_wdata
-  )))))
+  ) || (!owner_dbg && core_continuation && (core_held_we_reg == 4'b0000)))))
   else $error("top: memory-port request changed while un-granted");
+
+  // A core owner that breaks its hold rule has its changed request forwarded with enables zero.
+  a_top_hold_break_no_write :
+  assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
+      (core_hold_break && !owner_dbg) |-> (m_mem_we == 4'b0000))
+  else $error("top: hold break forwarded with enables %b", m_mem_we);
+
+  // The data part of the hold rule: a paused write whose data changed goes out with enables zero
+  // in that cycle, so the changed data never reaches a bank.
+  a_top_data_break_no_write :
+  assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
+      (core_data_break && !owner_dbg) |-> ((m_mem_req || abort_now)
+      && (m_mem_wdata == s_core_wdata) && (m_mem_we == 4'b0000)))
+  else
+    $error(
+        "top: paused write's data changed %h -> %h, forwarded with enables %b",
+        core_held_wdata_reg,
+        s_core_wdata,
+        m_mem_we
+    );
+
+  // Charged once: the one record of a core request carries PROTOCOL exactly when the request
+  // started with a hold break (a write's data change included) or a pending drop; a paused
+  // read's data change starts nothing.
+  a_top_protocol_charged_once :
+  assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
+      (rec_valid && (rec_data[KG_REC_OWNER_BIT] == KG_OWNER_CORE))
+      |-> ((rec_data[KG_REC_CODE_LSB+:3] == KG_FAULT_PROTOCOL) == core_protocol_now))
+  else
+    $error(
+        "top: core record code %0d, PROTOCOL expected %b",
+        rec_data[KG_REC_CODE_LSB+:3],
+        core_protocol_now
+    );
 
   a_top_rdata_after_reset :
   assert property (@(posedge clk) rst |=> (s_core_rdata == 32'd0))
@@ -313,6 +366,10 @@ module kite_guard_sva #(
   c_top_core_cost_paid :
   cover property (@(posedge clk) disable iff (rst) !ungranted_prev_reg && !port_ungranted
       && s_core_pause && dbg_done);
+  c_top_data_break :
+  cover property (@(posedge clk) disable iff (rst) core_data_break && !owner_dbg && m_mem_req);
+  c_top_read_data_change :
+  cover property (@(posedge clk) disable iff (rst) core_read_data_change && !owner_dbg);
   c_top_idle_after_reset :
   cover property (@(posedge clk) (since_reset_reg == 3'(IdleBound)) && idle_seen_reg);
 

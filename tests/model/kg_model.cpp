@@ -42,12 +42,11 @@ constexpr uint8_t kRegTraceCtrl = 0x0B;
 constexpr uint8_t kRegCycle = 0x0C;
 constexpr uint8_t kRegTraceBase = 0x80;
 
-constexpr uint32_t kIdValue = 0x4B470001u;
+constexpr uint32_t kIdValue = 0x4B470100u;  // "KG", version 1.0
 constexpr uint8_t kFaultMaskReset = 0x3E;
 constexpr uint8_t kFaultMaskBits = 0x3E;  // FAULT_MASK and sticky status use bits 5:1
 constexpr uint32_t kTraceCtrlRearm = 1u << 0;
 constexpr uint32_t kTraceCtrlFreeze = 1u << 1;
-constexpr uint32_t kWaitMax = 511;
 constexpr uint32_t kFaultCountMax = 65535;
 constexpr uint8_t kEnablesFull = 0xF;
 
@@ -171,6 +170,7 @@ private:
     bool chk_paused_reg_ = false;
     uint32_t chk_held_addr_reg_ = 0;
     uint8_t chk_held_we_reg_ = 0;
+    uint32_t chk_held_wdata_reg_ = 0;
     uint8_t chk_held_code_reg_ = kFaultNone;
     bool chk_drop_pending_reg_ = false;
 
@@ -310,8 +310,12 @@ Comb KgModelImpl::comb(const KgInputs& raw) const {
 
     // Hold rule and once-per-request (kg_req_check).
     const Classify core_cls = classify(core_addr, core_we, protect_armed_reg_);
+    // A paused write (held enables not zero, legal or not) holds its data too; the data
+    // of a paused read is not compared.
+    const bool held_write = chk_held_we_reg_ != 0;
+    const bool same_data = !held_write || raw.core_wdata == chk_held_wdata_reg_;
     const bool continuation = chk_paused_reg_ && raw.core_req && core_addr == chk_held_addr_reg_ &&
-                              core_we == chk_held_we_reg_;
+                              core_we == chk_held_we_reg_ && same_data;
     c.creq_hold_break = chk_paused_reg_ && !continuation;
     c.creq_first = raw.core_req && !continuation;
     if (continuation)
@@ -328,7 +332,8 @@ Comb KgModelImpl::comb(const KgInputs& raw) const {
 
     // Watchdog and abort: abort_now from the registered count alone.
     c.abort_now = wd_count_reg_ >= uint32_t(params_.timeout);
-    c.wait_count = std::min(wd_count_reg_, kWaitMax);
+    // The wait field is the count itself: TIMEOUT <= 511 keeps it within 9 bits.
+    c.wait_count = wd_count_reg_;
 
     // Arbiter: lock, then choice.
     c.dreq_valid = slot_valid_reg_ && slot_kind_reg_ == SlotKind::Memory;
@@ -483,6 +488,7 @@ void KgModelImpl::step(const KgInputs& raw) {
     if (paused) {
         chk_held_addr_reg_ = c.creq_addr;
         chk_held_we_reg_ = c.creq_we_orig;
+        chk_held_wdata_reg_ = c.creq_wdata;
         chk_held_code_reg_ = c.creq_code;
     }
     chk_paused_reg_ = paused;

@@ -19,7 +19,7 @@ constexpr uint8_t kId = 0x00, kConfig0 = 0x01, kConfig1 = 0x02, kProtect = 0x03,
                   kFaultStatus = 0x04, kFaultInfo = 0x05, kFaultAddr = 0x06, kFaultTime = 0x07,
                   kFaultCount = 0x08, kMaxWait = 0x09, kFaultMask = 0x0A, kTraceCtrl = 0x0B,
                   kCycle = 0x0C, kTrace = 0x80;
-constexpr uint32_t kIdValue = 0x4B470001u;
+constexpr uint32_t kIdValue = 0x4B470100u;  // "KG", version 1.0
 constexpr uint32_t kJunk = 0xDEADBEEFu;  // memory read data nobody may forward
 
 int g_checks = 0;
@@ -502,6 +502,180 @@ void test_hold_rule() {
         CHECK(b, b.out().fault_code, kProtected);
         CHECK(b, reg_read(b, kProtect), 8u | (1u << 31));
     }
+}
+
+// Hold rule for a paused write's data: a change of the write data while paused is a hold
+// break exactly like an address change (enables zero in that cycle, PROTOCOL charged once
+// to the changed request); the held enables decide, whatever their legality.
+void test_data_hold_break(uint8_t we, int break_cycle, int grant_cycle) {
+    const char hex_digit[] = "0123456789ABCDEF";
+    Bench b(std::string("data hold break, enables 0x") + hex_digit[we & 0xF] + ", break in cycle " +
+            std::to_string(break_cycle) + ", grant in cycle " + std::to_string(grant_cycle));
+    const uint32_t a = 0x10, old_data = 0x11112222u, new_data = 0x3333CCCCu;
+    const bool legal = we == 0x1 || we == 0x2 || we == 0x4 || we == 0x8 || we == 0x3 ||
+                       we == 0xC || we == 0xF;
+    for (int t = 0; t <= grant_cycle; ++t) {
+        const bool broken = t >= break_cycle;
+        b.core(true, a, we, broken ? new_data : old_data);
+        b.in.mem_grant = t == grant_cycle;
+        const KgOutputs o = b.out();
+        CHECK(b, o.mem_req, 1);
+        CHECK(b, o.mem_addr, a);
+        CHECK(b, o.mem_wdata, broken ? new_data : old_data);
+        // Before the break the request's own check decides; from the break on it is PROTOCOL.
+        CHECK(b, o.mem_we, (!broken && legal) ? we : 0);
+        CHECK(b, o.core_grant, t == grant_cycle ? 1 : 0);
+        CHECK(b, o.core_pause, t == grant_cycle ? 0 : 1);
+        CHECK(b, o.fault, 0);
+        b.tick();
+    }
+    b.core(false);
+    CHECK(b, b.out().fault, 1);
+    CHECK(b, b.out().fault_code, kProtocol);
+    CHECK(b, reg_read(b, kFaultInfo), kProtocol | (uint32_t(we) << 4));
+    CHECK(b, reg_read(b, kFaultAddr), a);
+    CHECK(b, reg_read(b, kFaultCount), 1);
+    CHECK(b, reg_read(b, kFaultStatus), 1u | (1u << kProtocol));
+    // One record, the changed request's; the replaced one left none.
+    CHECK(b, reg_read(b, kTraceCtrl), (1u << 8) | 1u);
+    CHECK(b, reg_read(b, trace_offset(0, 0)), entry_word0(a, false, false));
+    CHECK(b, reg_read(b, trace_offset(0, 1)), new_data);
+    CHECK(b, reg_read(b, trace_offset(0, 2)),
+          entry_word2(we, kProtocol, uint32_t(grant_cycle), uint32_t(grant_cycle)));
+}
+
+// The hold rule around the data compare: a paused read's data is not compared; a data and
+// an address change together are one break; further changes of a request already charged
+// PROTOCOL are charged once, by its one record; a request that was never paused (granted
+// in its first cycle) may change its data freely in the next one.
+void test_data_hold_rule() {
+    {
+        Bench b("paused read, data changes");
+        for (int t = 0; t < 4; ++t) {
+            b.core(true, 0x20, 0x0, 0xA0A0A0A0u + uint32_t(t));
+            b.in.mem_grant = t == 3;
+            const KgOutputs o = b.out();
+            CHECK(b, o.mem_req, 1);
+            CHECK(b, o.mem_we, 0);
+            CHECK(b, o.mem_wdata, 0xA0A0A0A0u + uint32_t(t));
+            CHECK(b, o.core_pause, t == 3 ? 0 : 1);
+            b.tick();
+        }
+        b.core(false);
+        CHECK(b, b.out().fault, 0);
+        CHECK(b, reg_read(b, kTraceCtrl), 1u << 8);
+        CHECK(b, reg_read(b, trace_offset(0, 2)), entry_word2(0x0, kNone, 3, 3));
+        CHECK(b, reg_read(b, kFaultCount), 0);
+    }
+    {
+        Bench b("data and address change together");
+        b.core(true, 0x30, 0x3, 0x1);
+        CHECK(b, b.out().mem_we, 0x3);
+        b.tick();
+        b.core(true, 0x31, 0x3, 0x2);
+        CHECK(b, b.out().mem_we, 0);
+        b.tick();
+        CHECK(b, b.out().mem_we, 0);  // continuation keeps PROTOCOL
+        b.in.mem_grant = true;
+        CHECK(b, b.out().core_grant, 1);
+        b.tick();
+        b.core(false);
+        CHECK(b, b.out().fault_code, kProtocol);
+        CHECK(b, reg_read(b, kFaultCount), 1);
+        CHECK(b, reg_read(b, kTraceCtrl), (1u << 8) | 1u);
+        CHECK(b, reg_read(b, trace_offset(0, 0)), entry_word0(0x31, false, false));
+        CHECK(b, reg_read(b, trace_offset(0, 1)), 0x2);
+        CHECK(b, reg_read(b, trace_offset(0, 2)), entry_word2(0x3, kProtocol, 2, 2));
+    }
+    {
+        // After a data break the changed data is the held data: keeping it is a
+        // continuation (PROTOCOL kept, no new first cycle); changing it again, or back to
+        // the first value, is another break of the same charged request.
+        Bench b("continuation after a data break");
+        const uint32_t data[6] = {0x5, 0x6, 0x6, 0x5, 0x5, 0x5};
+        for (int t = 0; t < 6; ++t) {
+            b.core(true, 0x40, 0xF, data[t]);
+            b.in.mem_grant = t == 5;
+            const KgOutputs o = b.out();
+            CHECK(b, o.mem_we, t == 0 ? 0xF : 0);
+            CHECK(b, o.mem_wdata, data[t]);
+            CHECK(b, o.core_grant, t == 5 ? 1 : 0);
+            b.tick();
+        }
+        b.core(false);
+        CHECK(b, b.out().fault_code, kProtocol);
+        CHECK(b, reg_read(b, kFaultCount), 1);
+        CHECK(b, reg_read(b, kTraceCtrl), (1u << 8) | 1u);
+        CHECK(b, reg_read(b, trace_offset(0, 1)), 0x5);
+        CHECK(b, reg_read(b, trace_offset(0, 2)), entry_word2(0xF, kProtocol, 5, 5));
+    }
+    {
+        Bench b("granted write, next cycle new data");
+        b.in.mem_grant = true;
+        b.core(true, 0x50, 0xF, 0x1);
+        CHECK(b, b.out().mem_we, 0xF);
+        b.tick();
+        b.core(true, 0x50, 0xF, 0x2);  // not paused before: a new, legal request
+        CHECK(b, b.out().mem_we, 0xF);
+        CHECK(b, b.out().mem_wdata, 0x2);
+        b.tick();
+        b.core(false);
+        CHECK(b, b.out().fault, 0);
+    }
+    {
+        // A paused read that becomes a write is an enables change; the data it then
+        // carries is held from that cycle on.
+        Bench b("paused read becomes a write");
+        b.core(true, 0x60, 0x0, 0x7);
+        b.tick();
+        b.core(true, 0x60, 0x8, 0x7);
+        CHECK(b, b.out().mem_we, 0);
+        b.tick();
+        b.core(true, 0x60, 0x8, 0x8);  // the held write's data changes: still one charge
+        CHECK(b, b.out().mem_we, 0);
+        b.in.mem_grant = true;
+        b.tick();
+        b.core(false);
+        CHECK(b, b.out().fault_code, kProtocol);
+        CHECK(b, reg_read(b, kFaultCount), 1);
+        CHECK(b, reg_read(b, trace_offset(0, 1)), 0x8);
+    }
+}
+
+// A paused write whose data changes in the abort cycle (or one cycle before): the changed
+// request is completed by the abort, nothing reaches memory, and its record carries PROTOCOL
+// with the timed-out flag. A paused read's data change in the abort cycle is no break: the
+// record carries TIMEOUT.
+void test_core_data_change_in_abort_cycle(bool write, int break_cycle) {
+    KgParams p;
+    p.timeout = 6;
+    Bench b(std::string("data change in cycle ") + std::to_string(break_cycle) +
+                " of an abort, " + (write ? "write" : "read"),
+            p);
+    const uint32_t a = 0x70;
+    const uint8_t we = write ? 0xC : 0x0;
+    for (int t = 0; t <= p.timeout; ++t) {
+        const bool changed = t >= break_cycle;
+        b.core(true, a, we, changed ? 0xBBBB0000u : 0xAAAA0000u);
+        b.in.mem_grant = t == p.timeout;
+        b.in.mem_rdata = kJunk;
+        const KgOutputs o = b.out();
+        CHECK(b, o.mem_req, t < p.timeout ? 1 : 0);
+        CHECK(b, o.mem_we, (t < p.timeout && !(write && changed)) ? we : 0);
+        CHECK(b, o.core_grant, t == p.timeout ? 1 : 0);
+        b.tick();
+    }
+    b.core(false);
+    b.in.mem_rdata = kJunk;
+    CHECK(b, b.out().core_rdata, 0);
+    const uint8_t code = write ? kProtocol : kTimeout;
+    CHECK(b, b.out().fault_code, code);
+    CHECK(b, reg_read(b, kTraceCtrl), (1u << 8) | 1u);
+    CHECK(b, reg_read(b, trace_offset(0, 0)), entry_word0(a, true, false));
+    CHECK(b, reg_read(b, trace_offset(0, 1)), 0xBBBB0000u);
+    CHECK(b, reg_read(b, trace_offset(0, 2)),
+          entry_word2(we, code, uint32_t(p.timeout), uint32_t(p.timeout)));
+    CHECK(b, reg_read(b, kFaultCount), 1);
 }
 
 // Protection arms through the two-flop synchronizer: boot_done before edge e, armed from
@@ -1230,6 +1404,15 @@ int main() {
         test_check_codes(small, "ADDR_W 12");
     }
     test_hold_rule();
+    // Word, halfwords, bytes and an illegal pattern; break before or with the grant.
+    for (uint8_t we : {0xF, 0x3, 0xC, 0x1, 0x2, 0x4, 0x8, 0x6}) test_data_hold_break(we, 1, 3);
+    test_data_hold_break(0xF, 2, 2);
+    test_data_hold_break(0x3, 1, 1);
+    test_data_hold_rule();
+    for (bool write : {false, true}) {
+        test_core_data_change_in_abort_cycle(write, 6);
+        test_core_data_change_in_abort_cycle(write, 5);
+    }
     test_protection_arming();
     for (int timeout : {8, 256}) {
         for (int offset : {-1, 0, 1, 1000}) test_core_abort(timeout, timeout + offset, false);

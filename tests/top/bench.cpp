@@ -293,8 +293,16 @@ bool Bench::step() {
 
     // Figures, from the design's outputs.
     if (!rst) {
-        const bool continuation = core_prev_paused_ && in.core_req && core_prev_.addr == in.core_addr &&
-                                  core_prev_.we == in.core_we;
+        // A paused write holds its data too; a paused read's data is not compared.
+        const bool same_place = core_prev_paused_ && in.core_req && core_prev_.addr == in.core_addr &&
+                                core_prev_.we == in.core_we;
+        const bool data_held = core_prev_.we == 0 || core_prev_.wdata == in.core_wdata;
+        const bool continuation = same_place && data_held;
+        const bool data_break = compare_on_ && same_place && !data_held;
+        if (data_break) ++figures.core_write_data_breaks;
+        if (compare_on_ && same_place && core_prev_.we == 0 && core_prev_.wdata != in.core_wdata) {
+            ++figures.core_read_data_changes;
+        }
         if (compare_on_ && !check_requests(continuation)) return false;
         if (in.core_req && !continuation) {
             ++figures.core_requests;
@@ -310,6 +318,10 @@ bool Bench::step() {
                                  out.mem_addr == (dbg_outstanding->addr & addr_mask(params)) &&
                                  out.mem_we == (dbg_outstanding->we & 0xF) && out.mem_wdata == dbg_outstanding->wdata;
         const uint8_t leaked_lanes = out.mem_req && !dbg_on_port ? uint8_t(out.mem_we & in.core_we & 0xF) : 0;
+        // The changed write of a data break goes out with enables zero in that cycle.
+        if (data_break && out.mem_req && !dbg_on_port && out.mem_we != 0) {
+            return fail("a paused write's changed data went out with enables on the memory port");
+        }
         if (in.core_req && !legal_enables(in.core_we) && leaked_lanes) {
             figures.illegal_lanes_leaked += __builtin_popcount(leaked_lanes);
             ++figures.illegal_leak_cycles;

@@ -50,6 +50,11 @@ struct Figures {
     uint64_t dbg_illegal_blocked = 0;    // of the answered, BLOCKED
     uint64_t dbg_protected_blocked = 0;  // accepted protected hits answered BLOCKED
     uint64_t dbg_trace_reads = 0;        // accepted reads of a trace entry word
+    // Hold rule for the data, from the core port: a paused write presented again with the
+    // same address and enables and other data (a hold break), or a paused read with other
+    // data (a continuation).
+    uint64_t core_write_data_breaks = 0;
+    uint64_t core_read_data_changes = 0;
 };
 
 enum CoreClass { kCoreRam, kCoreAlias, kCoreProtected, kCorePeriph };

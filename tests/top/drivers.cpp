@@ -11,6 +11,7 @@ CoreRequest DirectedCore::request() {
         switch (head.how) {
         case HoldBreak::kAddress: req.addr = head.new_addr; break;
         case HoldBreak::kEnables: req.we = head.new_we; break;
+        case HoldBreak::kData: req.wdata = head.new_wdata; break;
         case HoldBreak::kDrop: req.valid = false; break;
         case HoldBreak::kNone: break;
         }
@@ -53,7 +54,7 @@ void GcdCore::edge(bool grant, uint32_t rdata) {
 }
 
 RandomCore::RandomCore(const KgParams& params, const RandomCoreConfig& config, uint64_t seed)
-    : params_(params), config_(config), rng_(seed) {
+    : params_(params), config_(config), rng_(seed), data_rng_(seed ^ 0x5DA7A5EEDull) {
     if (config_.ram_hi_word == 0) config_.ram_hi_word = ram_words(params) - 1;
     fresh();
 }
@@ -112,6 +113,11 @@ void RandomCore::edge(bool grant, uint32_t) {
         case 1: current_.we = static_cast<uint8_t>(current_.we ^ (1u << rng_.range(0, 3))); break;
         default: current_ = CoreRequest(); break;
         }
+    }
+    if (current_.valid && config_.p_data_change > 0 && data_rng_.chance(config_.p_data_change)) {
+        current_.wdata ^= data_rng_.u32() | 1u;   // never the same data
+        if (current_.we != 0) ++write_data_changes;
+        else ++read_data_changes;
     }
 }
 

@@ -27,7 +27,7 @@ public:
     void edge(bool, uint32_t) override {}
 };
 
-enum class HoldBreak { kNone, kAddress, kEnables, kDrop };
+enum class HoldBreak { kNone, kAddress, kEnables, kData, kDrop };
 
 struct DirectedAccess {
     CoreRequest req;
@@ -36,6 +36,7 @@ struct DirectedAccess {
     HoldBreak how = HoldBreak::kNone;
     uint32_t new_addr = 0;
     uint8_t new_we = 0;
+    uint32_t new_wdata = 0;
 };
 
 // A queue of scripted core accesses, each held until granted.
@@ -76,6 +77,9 @@ struct RandomCoreConfig {
     double p_illegal = 0.3;        // one of the eight illegal enable patterns
     double p_read = 0.3;           // of the legal patterns
     double p_violate = 0.0;        // per paused cycle
+    // Per paused cycle, new write data: a hold break on a paused write, nothing on a paused
+    // read. Drawn from a generator of its own, so the other draws stay those without it.
+    double p_data_change = 0.0;
     uint32_t ram_lo_word = 0;      // RAM words used by the RAM class
     uint32_t ram_hi_word = 0;
     uint32_t periph_words = 64;
@@ -89,6 +93,8 @@ public:
     void on_reset() override { fresh(); }
     uint64_t requests = 0;
     uint64_t violations = 0;
+    uint64_t write_data_changes = 0;   // on paused writes (hold breaks)
+    uint64_t read_data_changes = 0;    // on paused reads (not compared)
 
 private:
     void fresh();
@@ -96,6 +102,7 @@ private:
     KgParams params_;
     RandomCoreConfig config_;
     Rng rng_;
+    Rng data_rng_;
     CoreRequest current_;
 };
 

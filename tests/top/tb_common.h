@@ -53,7 +53,7 @@ constexpr uint32_t kRegFaultMask = 0x0A;
 constexpr uint32_t kRegTraceCtrl = 0x0B;
 constexpr uint32_t kRegCycle = 0x0C;
 constexpr uint32_t kRegTraceBase = 0x80;
-constexpr uint32_t kIdValue = 0x4B470001u;
+constexpr uint32_t kIdValue = 0x4B470100u;  // "KG", major version 1, minor 0
 constexpr uint32_t kFaultMaskReset = 0x3E;
 
 class Rng {

@@ -335,6 +335,8 @@ void add_figures(Figures& sum, const Figures& run) {
     sum.dbg_illegal_blocked += run.dbg_illegal_blocked;
     sum.dbg_protected_blocked += run.dbg_protected_blocked;
     sum.dbg_trace_reads += run.dbg_trace_reads;
+    sum.core_write_data_breaks += run.core_write_data_breaks;
+    sum.core_read_data_changes += run.core_read_data_changes;
 }
 
 // Extra bring-up traffic for the small build: trace read-out and re-arm, drawn from a
@@ -372,6 +374,8 @@ bool random_core(const char* name, uint64_t total_requests, uint64_t min_cycles 
     }
     Figures sum;
     uint64_t violations = 0;
+    uint64_t write_data_changes = 0;
+    uint64_t read_data_changes = 0;
     uint64_t resets = 0;
     uint64_t total_cycles = 0;
     bool ok = true;
@@ -380,6 +384,7 @@ bool random_core(const char* name, uint64_t total_requests, uint64_t min_cycles 
         Rng rng(seed * 31 + 5);
         RandomCoreConfig config;
         config.p_violate = 0.03;
+        config.p_data_change = 0.03;
         config.ram_lo_word = dbg_word_lo(bench.params) - ram_words(bench.params) / 16;
         config.ram_hi_word = dbg_word_hi(bench.params);
         auto* core = new RandomCore(bench.params, config, seed);
@@ -450,6 +455,8 @@ bool random_core(const char* name, uint64_t total_requests, uint64_t min_cycles 
         add_figures(sum, bench.figures);
         total_cycles += bench.cycle;
         violations += core->violations;
+        write_data_changes += core->write_data_changes;
+        read_data_changes += core->read_data_changes;
         std::printf("  seed %llu: %llu cycles, %llu core requests, %llu bring-up responses\n",
                     (unsigned long long)seed, (unsigned long long)bench.cycle,
                     (unsigned long long)bench.figures.core_requests,
@@ -458,8 +465,14 @@ bool random_core(const char* name, uint64_t total_requests, uint64_t min_cycles 
     std::printf("  %llu hold-rule violations, %llu resets in traffic, %llu core and %llu bring-up aborts\n",
                 (unsigned long long)violations, (unsigned long long)resets,
                 (unsigned long long)sum.core_aborts, (unsigned long long)sum.dbg_aborts);
+    std::printf("  data changes in paused cycles: %llu on writes, %llu on reads; seen at the port: %llu write "
+                "data hold breaks, %llu paused-read data changes\n",
+                (unsigned long long)write_data_changes, (unsigned long long)read_data_changes,
+                (unsigned long long)sum.core_write_data_breaks, (unsigned long long)sum.core_read_data_changes);
     figure("random core requests", double(sum.core_requests), "requests",
            sum.core_requests >= total_requests);
+    figure("paused-write data hold breaks presented", double(sum.core_write_data_breaks), "breaks",
+           sum.core_write_data_breaks > 0);
     figure("illegal enable patterns presented", double(sum.illegal_presented), "requests",
            sum.illegal_presented > 0);
     figure("enable patterns presented (of 16)", double(__builtin_popcount(sum.core_we_seen)), "patterns",
@@ -1577,6 +1590,136 @@ bool hold_break_abort(const char* name, bool write) {
     return check_aborts(bench.figures, bench.params.timeout, name, 1);
 }
 
+// A paused store whose write data changes mid-pause (specification, Hold rule and
+// once-per-request): the changed request goes out with enables zero in that cycle, keeps
+// PROTOCOL while it is paused in turn, and neither data ever reaches the bank; a paused
+// read whose data changes raises nothing.
+bool hold_data_change(const char* name, uint8_t we) {
+    Bench bench(name, 20 + we);
+    auto* core = new DirectedCore();
+    bench.core.reset(core);
+    if (!reset_for(bench, 2)) return false;
+    // The first request waits 4 cycles; the changed one (a new request to the memory) 2.
+    bench.mem.ram_timing.scripted = {4, 2};
+    const uint32_t word = spare_word(bench.params) + 8 + we;
+    const uint32_t old_word = ram_at(bench, word << 2);
+    const uint32_t old_data = ~old_word;
+    const uint32_t new_data = old_word ^ 0x5A5AA5A5u;
+    DirectedAccess store;
+    store.req = {true, word, we, old_data};
+    store.break_after = 2;
+    store.how = HoldBreak::kData;
+    store.new_wdata = new_data;
+    core->queue.push_back(store);
+    int changed_cycles = 0;
+    bool granted = false;
+    if (!bench.run_until(200, [&] {
+            if (bench.in.core_req && bench.in.core_wdata == new_data && !granted) {
+                ++changed_cycles;
+                if (!bench.out.mem_req || bench.out.mem_addr != word || bench.out.mem_wdata != new_data) {
+                    bench.fail("changed request not forwarded as presented");
+                } else if (we != 0 && bench.out.mem_we != 0) {
+                    bench.fail("changed store forwarded with enables on the memory port");
+                } else if (we == 0 && bench.out.mem_we != 0) {
+                    bench.fail("read forwarded with enables");
+                }
+                granted = bench.out.core_grant;
+            }
+            return core->empty();
+        })) return false;
+    if (bench.failed()) return false;
+    if (changed_cycles < 2 || !granted) return bench.fail("the changed request was not paused, then granted");
+    if (!bench.run(3)) return false;
+    if (we == 0) {
+        if (!check_no_fault(bench)) return false;
+        std::printf("  paused read: data changed, %d cycles to its grant, no fault\n", changed_cycles);
+        return bench.check_shadow();
+    }
+    if (!wait_fault(bench, kFaultProtocol)) return false;
+    if (ram_at(bench, word << 2) != old_word) return bench.fail("a store's data reached the bank after a hold break");
+    Readout readout;
+    queue_readout(bench, readout);
+    if (!drain_dbg(bench, 100000)) return false;
+    if (!check_readout(bench, readout, kFaultProtocol, Master::kCore, word, true, false)) return false;
+    const uint32_t* newest = &readout.trace[4 * (((readout.ctrl >> 8) & 0xFF) - 1)];
+    if (newest[1] != new_data || (newest[2] & 0xF) != we || ((readout.info >> 4) & 0xF) != we) {
+        return bench.fail("the record does not hold the changed store (its data and enables)");
+    }
+    if ((readout.count & 0xFFFF) != 1) return bench.fail("the data hold break was charged more than once");
+    std::printf("  store enables 0x%x: data changed mid-pause, %d cycles to its grant, one PROTOCOL record\n", we,
+                changed_cycles);
+    return bench.check_shadow();
+}
+
+// A paused request whose write data changes in the abort cycle (cycles_before 0) or one
+// cycle before it (1), the memory granting in the abort cycle: for a store, the changed
+// request is completed by the abort with PROTOCOL and the timed-out flag and nothing reaches
+// memory; for a read the data is not compared and the abort records TIMEOUT.
+bool hold_data_abort(const char* name, bool write, int cycles_before) {
+    Bench bench(name, 30 + (write ? 2 : 0) + cycles_before);
+    auto* core = new DirectedCore();
+    bench.core.reset(core);
+    if (!reset_for(bench, 2) || !bench.run(3)) return false;
+    const uint32_t word = spare_word(bench.params) + 5;
+    const uint32_t old_word = ram_at(bench, word << 2);
+    const uint32_t new_data = old_word ^ 0xFFFF0000u;
+    const uint32_t timeout = bench.params.timeout;
+    auto script = std::make_shared<GrantScript>();
+    script->watch_addr = word;
+    script->grant_at = timeout;
+    script->bench = &bench;
+    bench.grant_hook = [script](const KgOutputs& first) { return (*script)(first); };
+    DirectedAccess held;
+    held.req = {true, word, uint8_t(write ? 0xF : 0x0), ~old_word};
+    held.break_after = int(timeout) - 1 - cycles_before;
+    held.how = HoldBreak::kData;
+    held.new_wdata = new_data;
+    core->queue.push_back(held);
+    DirectedAccess next;
+    next.req = {true, word + 2, 0, 0};
+    core->queue.push_back(next);
+    uint64_t pause_run = 0;
+    int aborts = 0;
+    bool check_data_phase = false;
+    for (uint64_t i = 0; i < timeout + 20; ++i) {
+        const uint64_t accesses = bench.mem.accesses();
+        if (!bench.step()) return false;
+        if (check_data_phase) {
+            check_data_phase = false;
+            if (bench.out.core_rdata != 0) return bench.fail("s_core_rdata not zero after the abort");
+        }
+        if (bench.in.core_req && bench.in.core_wdata == new_data && bench.out.mem_req && bench.out.mem_we != 0) {
+            return bench.fail("changed store forwarded with enables on the memory port");
+        }
+        if (bench.out.core_grant && !bench.out.mem_req) {
+            ++aborts;
+            check_data_phase = true;
+            if (bench.in.core_wdata != new_data) return bench.fail("the data change was not presented by the abort cycle");
+            if (!bench.in.mem_grant) return bench.fail("no grant in the abort cycle");
+            if (pause_run != timeout) return bench.fail("s_core_pause was not high for exactly TIMEOUT cycles");
+            if (bench.out.mem_we != 0) return bench.fail("m_mem_we not zero in the abort cycle");
+            if (bench.mem.accesses() != accesses) return bench.fail("an access reached memory in the abort cycle");
+        }
+        pause_run = bench.out.core_pause ? pause_run + 1 : 0;
+    }
+    if (aborts != 1) return bench.fail("the paused request was not completed by one abort");
+    if (!core->empty()) return bench.fail("core accesses after the abort did not complete");
+    if (ram_at(bench, word << 2) != old_word) return bench.fail("a write of the aborted request reached memory");
+    const int code = write ? kFaultProtocol : kFaultTimeout;
+    if (!bench.out.fault || bench.out.fault_code != code) {
+        return bench.fail(write ? "fault code is not PROTOCOL" : "fault code is not TIMEOUT");
+    }
+    Readout readout;
+    queue_readout(bench, readout);
+    if (!drain_dbg(bench, 100000)) return false;
+    if (!check_readout(bench, readout, code, Master::kCore, word, true, true)) return false;
+    const uint32_t* newest = &readout.trace[4 * (((readout.ctrl >> 8) & 0xFF) - 1)];
+    if (newest[1] != new_data) return bench.fail("the aborted record does not hold the changed data");
+    if ((readout.count & 0xFFFF) != 1) return bench.fail("the aborted request was charged more than once");
+    if (!bench.check_shadow()) return false;
+    return check_aborts(bench.figures, bench.params.timeout, name, 1);
+}
+
 bool masked_codes() {
     Bench bench("masked_codes", 50);
     Gcd gcd;
@@ -1753,6 +1896,13 @@ std::vector<TestCase> all_tests() {
         {"hold_drop", [] { return hold_break("hold_drop", HoldBreak::kDrop); }, kBuildDefault},
         {"hold_break_abort_read", [] { return hold_break_abort("hold_break_abort_read", false); }, kBuildDefault | kBuildSmall},
         {"hold_break_abort_write", [] { return hold_break_abort("hold_break_abort_write", true); }, kBuildDefault | kBuildSmall},
+        {"hold_data_word", [] { return hold_data_change("hold_data_word", 0xF); }, kBuildDefault},
+        {"hold_data_half", [] { return hold_data_change("hold_data_half", 0xC); }, kBuildDefault},
+        {"hold_data_byte", [] { return hold_data_change("hold_data_byte", 0x2); }, kBuildDefault},
+        {"hold_data_read", [] { return hold_data_change("hold_data_read", 0x0); }, kBuildDefault},
+        {"hold_data_abort_write", [] { return hold_data_abort("hold_data_abort_write", true, 0); }, kBuildDefault | kBuildSmall},
+        {"hold_data_abort_write_m1", [] { return hold_data_abort("hold_data_abort_write_m1", true, 1); }, kBuildDefault | kBuildSmall},
+        {"hold_data_abort_read", [] { return hold_data_abort("hold_data_abort_read", false, 0); }, kBuildDefault | kBuildSmall},
         {"reset_mid_pause", [] { return reset_mid_pause(); }, kBuildDefault},
         {"reset_mid_dbg", [] { return reset_mid_dbg(); }, kBuildDefault},
         {"reset_long", [] { return reset_long(); }, kBuildDefault},

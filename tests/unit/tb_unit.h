@@ -60,7 +60,7 @@ constexpr int kRecWaitLsb = 71;
 constexpr int kRecWaitW = 9;
 constexpr int kRecTsLsb = 80;
 constexpr int kRecTsW = 16;
-constexpr uint32_t kWaitMax = 511;
+constexpr uint32_t kWaitMax = 511;  // largest value of the 9-bit wait field
 
 // A field of a record held as 32-bit words; no record field crosses a word boundary.
 constexpr uint32_t record_field(const uint32_t* words, int lsb, int width) {
@@ -92,7 +92,7 @@ constexpr uint32_t kRegTraceCtrl = 0x0B;
 constexpr uint32_t kRegCycle = 0x0C;
 constexpr uint32_t kRegTraceBase = 0x80;
 constexpr uint32_t kRegTraceStride = 4;  // offsets per trace entry; word 3 reads zero
-constexpr uint32_t kIdValue = 0x4B470001u;
+constexpr uint32_t kIdValue = 0x4B470100u;  // "KG", major version 1, minor 0
 constexpr uint32_t kFaultMaskReset = 0x3E;
 constexpr uint32_t kFaultMaskBits = 0x3E;  // FAULT_MASK [5:1]
 constexpr uint32_t kFaultStatusFault = 0x1;  // FAULT_STATUS [0]

@@ -1,5 +1,5 @@
-// kg_req_check unit test: hold rule, once-per-request code and zero-latency checking of the
-// core request, directed and random with resets in operation, against an independent model
+// kg_req_check unit test: hold rule (a paused write's data included), once-per-request code
+// and zero-latency checking of the core request, directed and random with resets in operation, against an independent model
 // written from the specification (Hold rule and once-per-request, Internal buses).
 #include <cstdint>
 #include <cstdio>
@@ -61,10 +61,30 @@ struct CheckModel {
   bool drop_pending = false;
   uint32_t held_addr = 0;
   uint32_t held_we = 0;
+  uint32_t held_wdata = 0;
   uint32_t held_code = 0;
 
+  // A paused write (held enables not zero, legal or not) must also hold its data; the data
+  // of a paused read is not compared.
+  bool same_request(const Inputs& in) const {
+    const bool data_held = held_we == kWeRead || in.wdata == held_wdata;
+    return in.addr == held_addr && in.we == held_we && data_held;
+  }
+
+  // A hold break by the data alone: address and enables held, a write's data changed.
+  bool data_break(const Inputs& in) const {
+    return paused && in.req && in.addr == held_addr && in.we == held_we && held_we != kWeRead &&
+           in.wdata != held_wdata;
+  }
+
+  // A paused read whose data changed: not compared, a continuation.
+  bool read_data_change(const Inputs& in) const {
+    return paused && in.req && in.addr == held_addr && in.we == held_we && held_we == kWeRead &&
+           in.wdata != held_wdata;
+  }
+
   Outputs eval(const Inputs& in) const {
-    const bool continuation = paused && in.req && in.addr == held_addr && in.we == held_we;
+    const bool continuation = paused && in.req && same_request(in);
     const bool hold_break = paused && !continuation;
     Outputs out{};
     out.valid = in.req;
@@ -94,6 +114,7 @@ struct CheckModel {
     if (in.req && !in.grant) {
       held_addr = in.addr;
       held_we = in.we;
+      held_wdata = in.wdata;
       held_code = out.code;
     }
     paused = in.req && !in.grant;
@@ -129,6 +150,9 @@ class Bench {
       if (expected.first) ++firsts_;
       if (expected.hold_break) ++hold_breaks_;
       if (expected.valid && expected.code == kFaultProtocol) ++protocol_codes_;
+      if (model_.data_break(in)) ++data_breaks_;
+      if (model_.read_data_change(in)) ++read_data_changes_;
+      if (expected.first && expected.code == kFaultProtocol) ++protocol_firsts_;
     }
     model_.edge(in);
     if (in.rst) checking_ = true;
@@ -151,6 +175,9 @@ class Bench {
   long firsts() const { return firsts_; }
   long hold_breaks() const { return hold_breaks_; }
   long protocol_codes() const { return protocol_codes_; }
+  long data_breaks() const { return data_breaks_; }
+  long read_data_changes() const { return read_data_changes_; }
+  long protocol_firsts() const { return protocol_firsts_; }
   const Outputs& last() const { return last_; }
 
  private:
@@ -200,6 +227,9 @@ class Bench {
   long firsts_ = 0;
   long hold_breaks_ = 0;
   long protocol_codes_ = 0;
+  long data_breaks_ = 0;
+  long read_data_changes_ = 0;
+  long protocol_firsts_ = 0;
 };
 
 Inputs request(uint32_t addr, uint32_t we, bool grant, bool armed = false) {
@@ -225,6 +255,82 @@ void reset(Bench& bench, int cycles) {
   Inputs in;
   in.rst = true;
   for (int step = 0; step < cycles; ++step) bench.cycle(in);
+}
+
+Inputs with_data(Inputs in, uint32_t wdata) {
+  in.wdata = wdata;
+  return in;
+}
+
+// The hold rule for a paused write's data: a change is a hold break exactly like an address
+// change, whatever the store width or the legality of the held pattern; a paused read's data
+// is not compared.
+void data_hold_rule(Bench& bench, uint32_t ram_word, uint32_t other_word) {
+  const uint32_t old_data = 0x11223344u;
+  const uint32_t new_data = 0x55667788u;
+  // Word, halfword and byte stores, and an illegal pattern; the break with and without the
+  // grant in its cycle.
+  const uint32_t patterns[] = {0xF, 0x3, 0xC, 0x1, 0x2, 0x4, 0x8, 0x6, 0x9};
+  for (uint32_t we : patterns) {
+    for (bool grant_in_break : {false, true}) {
+      bench.cycle(with_data(request(ram_word, we, false), old_data));
+      bench.cycle(with_data(request(ram_word, we, grant_in_break), new_data));
+      bench.expect("creq_hold_break on a paused write's data change", 1, bench.last().hold_break);
+      bench.expect("creq_code on a paused write's data change", kFaultProtocol, bench.last().code);
+      bench.expect("creq_we on a paused write's data change", 0, bench.last().we);
+      bench.expect("creq_first on a paused write's data change", 1, bench.last().first);
+      bench.expect("creq_wdata on a paused write's data change", new_data, bench.last().wdata);
+      if (!grant_in_break) {
+        // The changed request, paused in turn, holds the new data: PROTOCOL kept, no
+        // second first cycle, no second break.
+        bench.cycle(with_data(request(ram_word, we, false), new_data));
+        bench.expect("creq_hold_break on the continuation of a data break", 0,
+                     bench.last().hold_break);
+        bench.expect("creq_first on the continuation of a data break", 0, bench.last().first);
+        bench.expect("creq_code on the continuation of a data break", kFaultProtocol,
+                     bench.last().code);
+        bench.cycle(with_data(request(ram_word, we, true), new_data));
+        bench.expect("creq_code granted after a data break", kFaultProtocol, bench.last().code);
+        bench.expect("creq_we granted after a data break", 0, bench.last().we);
+      }
+    }
+  }
+  // A paused read's data is not compared.
+  bench.cycle(with_data(request(ram_word, 0x0, false), old_data));
+  bench.cycle(with_data(request(ram_word, 0x0, false), new_data));
+  bench.expect("creq_hold_break on a paused read's data change", 0, bench.last().hold_break);
+  bench.expect("creq_first on a paused read's data change", 0, bench.last().first);
+  bench.expect("creq_code on a paused read's data change", kFaultNone, bench.last().code);
+  bench.cycle(with_data(request(ram_word, 0x0, true), old_data));
+  bench.expect("creq_hold_break on a granted read's data change", 0, bench.last().hold_break);
+  bench.expect("creq_code on a granted read's data change", kFaultNone, bench.last().code);
+  // Data and address changed together: one break, charged once.
+  bench.cycle(with_data(request(ram_word, 0xF, false), old_data));
+  bench.cycle(with_data(request(other_word, 0xF, false), new_data));
+  bench.expect("creq_hold_break on a data and address change", 1, bench.last().hold_break);
+  bench.expect("creq_code on a data and address change", kFaultProtocol, bench.last().code);
+  bench.cycle(with_data(request(other_word, 0xF, true), new_data));
+  bench.expect("creq_first after a data and address change", 0, bench.last().first);
+  bench.expect("creq_hold_break after a data and address change", 0, bench.last().hold_break);
+  bench.expect("creq_code after a data and address change", kFaultProtocol, bench.last().code);
+  // A write granted in its first cycle was never paused: new data next cycle is a new request.
+  bench.cycle(with_data(request(ram_word, 0xF, true), old_data));
+  bench.cycle(with_data(request(ram_word, 0xF, true), new_data));
+  bench.expect("creq_hold_break on new data after a grant", 0, bench.last().hold_break);
+  bench.expect("creq_code on new data after a grant", kFaultNone, bench.last().code);
+  bench.expect("creq_we on new data after a grant", 0xF, bench.last().we);
+  // A paused write keeping its data is a continuation: the data compare alone decides.
+  bench.cycle(with_data(request(ram_word, 0xC, false), old_data));
+  bench.cycle(with_data(request(ram_word, 0xC, true), old_data));
+  bench.expect("creq_hold_break on held data", 0, bench.last().hold_break);
+  bench.expect("creq_we on held data", 0xC, bench.last().we);
+  // One bit of the data changed, at either end of the word.
+  for (uint32_t flip : {0x1u, 0x80000000u}) {
+    bench.cycle(with_data(request(ram_word, 0x8, false), old_data));
+    bench.cycle(with_data(request(ram_word, 0x8, true), old_data ^ flip));
+    bench.expect("creq_hold_break on a one-bit data change", 1, bench.last().hold_break);
+    bench.expect("creq_code on a one-bit data change", kFaultProtocol, bench.last().code);
+  }
 }
 
 void directed(Bench& bench) {
@@ -262,13 +368,7 @@ void directed(Bench& bench) {
   bench.expect("creq_code held after a hold break", kFaultProtocol, bench.last().code);
   bench.expect("creq_hold_break on its continuation", 0, bench.last().hold_break);
 
-  // Write data is not part of the hold rule.
-  bench.cycle(request(ram_word, 0xF, false));
-  Inputs data_change = request(ram_word, 0xF, true);
-  data_change.wdata ^= 0xFFFFu;
-  bench.cycle(data_change);
-  bench.expect("creq_hold_break on a data change", 0, bench.last().hold_break);
-  bench.expect("creq_we on a data change", 0xF, bench.last().we);
+  data_hold_rule(bench, ram_word, other_word);
 
   // Hold break by drop: flagged in the drop cycle, charged to the next request.
   bench.cycle(request(ram_word, 0x0, false));
@@ -346,6 +446,10 @@ void random_traffic(Bench& bench, std::mt19937& rng, long cycles) {
     in.rst = reset_left > 0;
     in.armed = armed;
     const bool keep_hold = last_paused && rng() % 100 < 85;
+    // A kept request holds its data too, except for a few percent of paused cycles; a
+    // paused read's data changes more often, as the rule does not compare it.
+    const uint32_t data_change_percent = current.we == kWeRead ? 50 : 4;
+    const bool change_data = !keep_hold || rng() % 100 < data_change_percent;
     if (!keep_hold) {
       in.req = rng() % 100 < 80;
       const uint32_t shape = rng() % 8;
@@ -358,7 +462,7 @@ void random_traffic(Bench& bench, std::mt19937& rng, long cycles) {
       in.we = rng() % 4 == 0 ? rng() & 0xFu : (rng() % 2 ? 0x0u : 0xFu);
       if (last_paused && shape == 6) in.we = current.we;
     }
-    in.wdata = rng();
+    if (change_data) in.wdata = rng();
     in.grant = rng() % 100 < grant_percent;
     bench.cycle(in);
     last_paused = !in.rst && in.req && !in.grant;
@@ -384,12 +488,19 @@ int main(int argc, char** argv) {
                  bench.hold_breaks(), bench.protocol_codes(), bench.firsts());
     ++coverage_holes;
   }
+  if (bench.data_breaks() < 100 || bench.read_data_changes() < 100) {
+    std::fprintf(stderr, "COVERAGE too few data hold breaks (%ld) or paused-read data changes (%ld)\n",
+                 bench.data_breaks(), bench.read_data_changes());
+    ++coverage_holes;
+  }
   Verdict verdict;
   verdict.require(bench.errors() == 0, "mismatches");
   verdict.require(coverage_holes == 0, "coverage holes");
   verdict.require(!context->gotError(), "simulation error");
   return verdict.finish_line(
-      "kg_req_check (ADDR_W %d, RAM_BYTES_LOG2 %d, PROTECT_TOP %u): %ld cycles, %ld hold breaks, "
+      "kg_req_check (ADDR_W %d, RAM_BYTES_LOG2 %d, PROTECT_TOP %u): %ld cycles, %ld hold breaks "
+      "(%ld by write data), %ld paused-read data changes, %ld PROTOCOL first cycles, "
       "%ld mismatches",
-      kAddrW, TB_RAM_BYTES_LOG2, kProtectTop, bench.cycles(), bench.hold_breaks(), bench.errors());
+      kAddrW, TB_RAM_BYTES_LOG2, kProtectTop, bench.cycles(), bench.hold_breaks(),
+      bench.data_breaks(), bench.read_data_changes(), bench.protocol_firsts(), bench.errors());
 }

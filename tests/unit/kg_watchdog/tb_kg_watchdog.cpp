@@ -22,18 +22,21 @@ using namespace tb_unit;
 
 constexpr uint32_t kTimeout = TB_TIMEOUT;
 
+// wait_count is the registered count zero-extended, with no saturation: the count never
+// exceeds TIMEOUT, and the TIMEOUT range (2..511) keeps that within the 9-bit field.
 struct WatchdogModel {
   uint32_t count = 0;
   bool abort_now() const { return count >= kTimeout; }
-  uint32_t wait_count() const { return std::min(count, kWaitMax); }
+  uint32_t wait_count() const { return count; }
   void edge(bool rst, bool port_req, bool port_grant) {
     if (rst || !port_req || port_grant) {
       count = 0;
     } else {
-      count = std::min(count + 1, kWaitMax);
+      count = count + 1;
     }
   }
 };
+static_assert(kTimeout >= 2 && kTimeout <= kWaitMax, "TIMEOUT outside the specified range");
 
 class Bench {
  public:
