@@ -7,6 +7,7 @@
 #include <cstring>
 #include <fstream>
 #include <functional>
+#include <iterator>
 #include <numeric>
 #include <sstream>
 #include <string>
@@ -638,7 +639,9 @@ bool inject_errors() {
     // Clear the counts first, so every later read is checked.
     bench.apb_write_async(kRegCeCount, 0);
     if (!bench.run_until(20000000, [&] {
-            return ledger.injected[1] + ledger.injected[2] >= target && bench.cycle % 30000 == 100;
+            // An error overwritten before any read exercises nothing: the target counts the
+            // injections that reached a read.
+            return ledger.observed[1] + ledger.observed[2] >= target && bench.cycle % 30000 == 100;
         })) return false;
     // Quiet end: no new errors, the master idle, until every error is resolved.
     injecting = false;
@@ -660,6 +663,8 @@ bool inject_errors() {
                 (unsigned long long)ledger.injected[2], (unsigned long long)ledger.overwritten);
     const uint64_t singles_read = ledger.observed[1];
     const uint64_t doubles_read = ledger.observed[2];
+    figure("injected errors read (single and double bit)", double(singles_read + doubles_read), "errors",
+           singles_read + doubles_read >= target);
     figure("single-bit errors read, corrected in RAM afterwards", double(ledger.corrected), "errors",
            ledger.corrected == singles_read && singles_read > 0);
     figure("single-bit errors read (every one counted)", double(singles_read), "errors", singles_read > 0);
@@ -674,7 +679,8 @@ bool inject_errors() {
            "lanes", bench.count_error_lanes(1) + bench.count_error_lanes(2) == 0);
     figure("master read lanes corrected / flagged uncorrectable", double(bench.figures.master_lanes_corrected), "lanes",
            bench.figures.master_lanes_corrected > 0 && bench.figures.master_lanes_flagged > 0);
-    return injections >= target && ledger.corrected == singles_read && ce_tally == ce_expected &&
+    return injections >= target && singles_read + doubles_read >= target && ledger.corrected == singles_read &&
+           ledger.reported >= doubles_read && ce_tally == ce_expected &&
            ue_tally == ue_expected && bench.count_error_lanes(1) == 0 && bench.count_error_lanes(2) == 0 &&
            count_checks > 3 && !bench.failed();
 }
@@ -1186,6 +1192,260 @@ bool withdraw_behind_scrub() {
     return behind > 10 && own > 10;
 }
 
+// Init command while the write-back is on the port and not yet granted (RAM wait states): it
+// stays pending until its grant and is written, not cancelled; init takes the port after it.
+bool init_vs_locked_writeback() {
+    const uint32_t word = 9;
+    Bench bench("init_vs_locked_writeback", 86);
+    if (!bring_up(bench)) return false;
+    bench.apb.poll = false;
+    if (!bench.apb_write(kRegTiming, 0 | (6u << 16))) return false;
+    bench.load_word(word, 0x5A5A5A5Au);
+    bench.ram.flip(word, 2, 0x040);
+    full_load_writer(bench, 400, 300, 4);
+    // The write-back to the word waits four cycles for its grant; nothing else is held.
+    int hold = 4;
+    bool init_seen = false;
+    bench.grant_hook = [&](const Outputs& port) {
+        if (!init_seen && hold > 0 && port.ram_req && port.ram_addr == word && port.ram_we != 0) {
+            --hold;
+            return 0;
+        }
+        return -1;
+    };
+    bool queued = false, hit = false;
+    uint64_t wb_grant = 0, first_init_grant = 0;
+    bench.on_cycle = [&] {
+        const bool owner_wb = bench.decision.owner == kOwnerWriteback;
+        if (!queued && owner_wb && !bench.decision.locked) {
+            // Setup phase in the next cycle, access phase (the command) in the one after.
+            bench.apb_write_async(kRegCtrl, 0xF | kCtrlInitBit);
+            queued = true;
+        }
+        uint32_t addr = 0, wdata = 0;
+        if (queued && !hit && bench.apb.access_write(addr, wdata) && addr == kRegCtrl) {
+            hit = owner_wb && !bench.in.ram_grant;
+            if (!hit) bench.fail("the init command did not meet the un-granted write-back");
+        }
+        if (owner_wb && bench.in.ram_grant && !wb_grant) wb_grant = bench.cycle;
+        if (bench.decision.owner == kOwnerInit && bench.in.ram_grant && hit) {
+            init_seen = true;
+            if (!first_init_grant) first_init_grant = bench.cycle;
+        }
+    };
+    if (!bench.run_until(6 * words() + 2000, [&] { return hit && first_init_grant && bench.out.init_done; })) return false;
+    bench.on_cycle = nullptr;
+    bench.grant_hook = nullptr;
+    // Expected from the specification: the un-granted write-back is done, not dropped, and
+    // precedes the first init write; init then clears every word.
+    if (!(wb_grant && wb_grant < first_init_grant)) return bench.fail("init wrote before the write-back's grant");
+    if (!expect_reg(bench, kRegWbDone, 1, "WB_DONE after a command against an un-granted write-back")) return false;
+    if (!expect_reg(bench, kRegWbDropped, 0, "WB_DROPPED after a command against an un-granted write-back")) return false;
+    // The master writes its spare word again once init is over; every other word is zero.
+    uint64_t nonzero = 0;
+    for (uint32_t index = 0; index < words(); ++index) nonzero += index != 400 && bench.ram.word(index) != 0;
+    figure("init command against an un-granted write-back: written, then init", double(wb_grant + 1 == first_init_grant),
+           "case", wb_grant + 1 == first_init_grant);
+    figure("  RAM words other than the master's not zero after init", double(nonzero), "words", nonzero == 0);
+    return wb_grant + 1 == first_init_grant && nonzero == 0;
+}
+
+// A locked master that withdraws its request in a cycle in which a steal is wanted: the port
+// carries no request in that cycle, and the steal follows in the next.
+bool withdraw_while_steal_wanted() {
+    Bench bench("withdraw_while_steal_wanted", 87);
+    if (!bring_up(bench)) return false;
+    // Scrub reads always due, never forced: every idle cycle is wanted by the engine.
+    if (!bench.apb_write(kRegTiming, 0 | (0xFFFFu << 16))) return false;
+    bench.ram.latency = 2;
+    auto* master = new DirectedMaster();
+    bench.master.reset(master);
+    int cases = 0, steal_next = 0, issued = 0;
+    bool prev_master_waiting = false;
+    bool check_next = false;
+    bench.on_cycle = [&] {
+        if (check_next) {
+            // The cycle after the withdrawal: the lock is gone and the idle cycle is stolen.
+            if (bench.decision.owner == kOwnerScrub || bench.decision.owner == kOwnerWriteback) ++steal_next;
+            check_next = false;
+        }
+        if (prev_master_waiting && !bench.in.mem_req) {
+            if (bench.out.ram_req || bench.out.ram_we != 0) {
+                bench.fail("a withdrawn master request leaves a request on the port");
+                return;
+            }
+            if (bench.decision.steal_wanted) {
+                ++cases;
+                check_next = true;
+            }
+        }
+        prev_master_waiting = bench.decision.owner == kOwnerMaster && bench.in.mem_req && !bench.in.ram_grant;
+        if (master->queue.empty()) {
+            DirectedAccess access;
+            access.req.valid = true;
+            access.req.addr = 33 + issued % 7;
+            access.req.we = issued % 3 ? 0x0 : 0xC;
+            access.req.wdata = 0x0F0F0000u + uint32_t(issued);
+            access.withdraw_after = issued % 4;
+            access.gap = issued % 2;
+            ++issued;
+            master->queue.push_back(access);
+        }
+    };
+    if (!bench.run(40000)) return false;
+    bench.on_cycle = nullptr;
+    figure("withdrawals of a locked master request with a steal wanted", cases, "cases", cases > 100);
+    figure("  the steal issued in the next cycle", steal_next, "cases", steal_next == cases);
+    return cases > 100 && steal_next == cases;
+}
+
+// CE_THRESHOLD crossed by a read that adds several lanes at once (the count jumps over the
+// threshold), and not set again by a count already at or above it.
+bool threshold_jump() {
+    Bench bench("threshold_jump", 88);
+    if (!bring_up(bench)) return false;
+    bench.apb.poll = false;
+    // All four lanes of a word with one wrong bit: a scrub read adds four correctable lanes.
+    auto four_lane_error = [&](uint32_t word) {
+        bench.load_word(word, 0x3C5AA5C3u ^ word);
+        for (int lane = 0; lane < kLanes; ++lane) bench.ram.flip(word, lane, uint16_t(1u << (lane * 3)));
+        return bench.run_until(words() * 4, [&] {
+            for (int lane = 0; lane < kLanes; ++lane) {
+                if (bench.lane_errors(word, lane) != 0) return false;
+            }
+            return true;
+        });
+    };
+    uint32_t status = 0;
+    struct Step {
+        uint32_t threshold;
+        uint32_t count_after;
+        bool crossed;
+    };
+    // Count 0 -> 4 over threshold 3, 4 -> 8 over 6, 8 -> 12 onto 12, then 12 -> 16 with the
+    // threshold 10 already passed before the read.
+    const Step steps[] = {{3, 4, true}, {6, 8, true}, {12, 12, true}, {10, 16, false}};
+    if (!bench.apb_write(kRegCeCount, 0)) return false;
+    int checked = 0;
+    uint32_t word = 50;
+    for (const Step& step : steps) {
+        if (!bench.apb_write(kRegStatus, 0x4)) return false;
+        if (!bench.apb_write(kRegCeThreshold, step.threshold)) return false;
+        if (!four_lane_error(word++)) return false;
+        if (!bench.run(8)) return false;
+        if (!expect_reg(bench, kRegCeCount, step.count_after, "CE_COUNT after a four-lane read")) return false;
+        if (!read_reg(bench, kRegStatus, status)) return false;
+        if (bool((status >> 2) & 1) != step.crossed) {
+            char text[120];
+            std::snprintf(text, sizeof text, "STATUS.CE_THRESHOLD %u with threshold %u and count %u",
+                          (status >> 2) & 1, step.threshold, step.count_after);
+            return bench.fail(text);
+        }
+        ++checked;
+    }
+    figure("threshold steps with a four-lane read (jump, exact, already passed)", checked, "steps", checked == 4);
+    return checked == 4;
+}
+
+// Reset while a write-back is pending off the port, and while it is on the port un-granted:
+// the reset cancels it, nothing is counted, and no write-back follows the reset.
+bool reset_with_writeback() {
+    const uint32_t word = 9;
+    int cases = 0;
+    for (int locked = 0; locked < 2; ++locked) {
+        Bench bench("reset_with_writeback", 89 + locked);
+        if (!bring_up(bench)) return false;
+        bench.apb.poll = false;
+        if (!bench.apb_write(kRegTiming, 0 | (20u << 16))) return false;
+        bench.load_word(word, 0x12345678u);
+        bench.ram.flip(word, 1, 0x100);
+        full_load_writer(bench, 400, 200, 5);
+        bench.grant_hook = [&](const Outputs& port) {
+            return (locked && port.ram_req && port.ram_addr == word && port.ram_we != 0) ? 0 : -1;
+        };
+        bool ready = false;
+        bench.on_cycle = [&] {
+            if (locked) ready = ready || (bench.decision.owner == kOwnerWriteback && bench.decision.locked);
+            else ready = ready || (bench.model.state().wb_pending && bench.decision.owner == kOwnerMaster);
+        };
+        if (!bench.run_until(3000, [&] { return ready; })) return false;
+        bench.on_cycle = nullptr;
+        if (!bench.reset(1)) return false;
+        bench.grant_hook = nullptr;
+        bool wb_after = false;
+        bench.on_cycle = [&] {
+            if (bench.decision.owner == kOwnerWriteback) wb_after = true;
+        };
+        if (!bench.run_until(words() * 4, [&] { return bench.out.init_done; })) return false;
+        if (!bench.run(100)) return false;
+        bench.on_cycle = nullptr;
+        if (wb_after) return bench.fail("a write-back on the port after the reset");
+        if (!expect_reg(bench, kRegWbDone, 0, "WB_DONE after the reset")) return false;
+        if (!expect_reg(bench, kRegWbDropped, 0, "WB_DROPPED after the reset")) return false;
+        uint32_t status = 0;
+        if (!read_reg(bench, kRegStatus, status)) return false;
+        if (status & (1u << 9)) return bench.fail("STATUS.WB_PENDING set after the reset");
+        ++cases;
+    }
+    figure("write-back pending / un-granted at a reset: cancelled, not counted", cases, "cases", cases == 2);
+    return cases == 2;
+}
+
+// Two write-backs lost at one edge: in the data phase of a master read that finds a correctable
+// lane while a write-back is pending, a master write removes the pending slot's last lane. The
+// slot ends unwritten and the new find is refused: WB_DROPPED counts two at that edge.
+bool wb_dropped_two() {
+    Bench bench("wb_dropped_two", 90);
+    if (!bring_up(bench)) return false;
+    bench.apb.poll = false;
+    // Forced steals far apart, so the full-load master keeps the port.
+    if (!bench.apb_write(kRegTiming, 0 | (2000u << 16))) return false;
+    const uint32_t word_a = 10, word_b = 11, spare = 300;
+    bench.load_word(word_a, 0xA0A1A2A3u);
+    bench.load_word(word_b, 0xB0B1B2B3u);
+    bench.ram.flip(word_a, 0, 0x001);
+    bench.ram.flip(word_b, 1, 0x002);
+    DirectedMaster* master = full_load_writer(bench, spare, 60, 6);
+    auto access = [](uint32_t addr, uint8_t we, uint32_t wdata) {
+        DirectedAccess item;
+        item.req.valid = true;
+        item.req.addr = addr;
+        item.req.we = we;
+        item.req.wdata = wdata;
+        return item;
+    };
+    // Read A (its write-back becomes pending), two spare writes, read B, then write lane 0 of A.
+    const DirectedAccess sequence[] = {access(word_a, 0, 0), access(spare, 0xF, 1), access(spare, 0xF, 2),
+                                       access(word_b, 0, 0), access(word_a, 0x1, 0x000000C4u)};
+    master->queue.insert(master->queue.begin() + 4, std::begin(sequence), std::end(sequence));
+    uint64_t read_b = 0, write_a = 0;
+    bool pending_at_read_b = false;
+    bench.on_cycle = [&] {
+        if (!bench.out.mem_grant) return;
+        if (bench.in.mem_addr == word_b && bench.in.mem_we == 0 && !read_b) {
+            read_b = bench.cycle;
+            pending_at_read_b = bench.model.state().wb_pending;
+        }
+        if (bench.in.mem_addr == word_a && bench.in.mem_we == 0x1 && !write_a) write_a = bench.cycle;
+    };
+    if (!bench.run_until(200, [&] { return write_a != 0; })) return false;
+    if (!bench.run(6)) return false;
+    bench.on_cycle = nullptr;
+    if (!pending_at_read_b || write_a != read_b + 1) {
+        return bench.fail("the write to the slot's lane did not fall in the data phase of the second find");
+    }
+    // Expected from the specification: two correctable lanes, nothing written back, two dropped.
+    if (!expect_reg(bench, kRegCeCount, 2, "CE_COUNT")) return false;
+    if (!expect_reg(bench, kRegWbDone, 0, "WB_DONE")) return false;
+    if (!expect_reg(bench, kRegWbDropped, 2, "WB_DROPPED after two losses at one edge")) return false;
+    uint32_t status = 0;
+    if (!read_reg(bench, kRegStatus, status)) return false;
+    if (status & (1u << 9)) return bench.fail("STATUS.WB_PENDING set with both write-backs lost");
+    if (bench.ram.lane(word_a, 0) != encode(0xC4)) return bench.fail("the master's lane of word A not in RAM");
+    figure("write-backs dropped at one edge (slot emptied by a write, find refused)", 2, "dropped", true);
+    return true;
+}
+
 // Status, counts, first records, interrupts and the injection register, with values from the
 // specification (syndromes from the flipped bits' positions).
 bool errors_and_records() {
@@ -1393,6 +1653,17 @@ bool gcd_iss() {
         ++flips;
     };
     for (int i = 0; i < 60; ++i) flip_one(0xFFFFFFFFu);
+    // One wrong bit in every word of the routine and of its input table, so the core's first
+    // fetch or load of a word meets the error before the scrub engine reaches it.
+    std::vector<uint32_t> read_words;
+    for (const auto& word : listing.words) read_words.push_back(word.first >> 2);
+    for (size_t i = 0; i < 1 + 2 * pairs.size(); ++i) read_words.push_back((kTableBase >> 2) + static_cast<uint32_t>(i));
+    for (uint32_t word : read_words) {
+        const int lane = static_cast<int>(rng.range(0, 3));
+        if (bench.lane_errors(word, lane) != 0) continue;
+        bench.ram.flip(word, lane, random_mask(rng, 1));
+        ++flips;
+    }
     const Tally base = bench.model.tally();
     const Figures start = bench.figures;
     auto* core = new IssMaster(listing.entry, 0.1, 93);
@@ -1416,10 +1687,12 @@ bool gcd_iss() {
                 (unsigned long long)bench.figures.master_lanes_corrected);
     figure("GCD results and checksum with single-bit errors injected", 1, "run", true);
     figure("correctable lanes, model vs bench tally", double(ce_tally), "lanes", ce_tally == ce_expected);
+    figure("core read lanes corrected on the fly", double(bench.figures.master_lanes_corrected), "lanes",
+           bench.figures.master_lanes_corrected > 0);
     figure("lanes left with an error after the run and four quiet passes",
            double(bench.count_error_lanes(1) + bench.count_error_lanes(2)), "lanes",
            bench.count_error_lanes(1) + bench.count_error_lanes(2) == 0);
-    return ce_tally == ce_expected && bench.count_error_lanes(1) == 0;
+    return ce_tally == ce_expected && bench.count_error_lanes(1) == 0 && bench.figures.master_lanes_corrected > 0;
 }
 
 // ---------------------------------------------------------------------------------------------
@@ -1453,6 +1726,11 @@ std::vector<TestCase> all_tests() {
         {"init_while_scrub_ungranted", init_while_scrub_ungranted, kBuildDefault},
         {"init_vs_writeback", init_vs_writeback, kBuildDefault},
         {"withdraw_behind_scrub", withdraw_behind_scrub, both},
+        {"init_vs_locked_writeback", init_vs_locked_writeback, kBuildDefault},
+        {"withdraw_while_steal_wanted", withdraw_while_steal_wanted, both},
+        {"threshold_jump", threshold_jump, kBuildDefault},
+        {"reset_with_writeback", reset_with_writeback, kBuildDefault},
+        {"wb_dropped_two", wb_dropped_two, kBuildDefault},
         {"errors_and_records", errors_and_records, kBuildDefault},
         {"gcd_iss", gcd_iss, kBuildDefault},
     };

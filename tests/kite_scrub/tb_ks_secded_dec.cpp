@@ -63,12 +63,12 @@ int main(int argc, char** argv) {
         }
         return ok;
     };
-    int clean = 0, singles = 0, singles_corrected = 0, doubles = 0, doubles_detected = 0;
+    int clean = 0, clean_right = 0, singles = 0, singles_corrected = 0, doubles = 0, doubles_detected = 0;
     int doubles_miscorrected = 0;
     for (uint32_t data = 0; data < 256; ++data) {
         const uint32_t code = ks_ref::encode(data);
-        apply(code, Expect{data, 0, false, false}, "no error");
         ++clean;
+        if (apply(code, Expect{data, 0, false, false}, "no error")) ++clean_right;
         for (int bit = 0; bit < 13; ++bit) {
             // Expected from the injected error alone: the original byte, flagged correctable,
             // syndrome {1, position of the flipped bit}.
@@ -96,13 +96,13 @@ int main(int argc, char** argv) {
         ++table_words;
     }
     dut->final();
-    std::printf("FIGURE ks_secded_dec clean words %d, decoded right %d\n", clean, clean);
+    std::printf("FIGURE ks_secded_dec clean words %d, decoded right %d\n", clean, clean_right);
     std::printf("FIGURE ks_secded_dec single-bit errors corrected %d of %d\n", singles_corrected, singles);
     std::printf("FIGURE ks_secded_dec double-bit errors detected %d of %d, miscorrected %d\n",
                 doubles_detected, doubles, doubles_miscorrected);
     std::printf("FIGURE ks_secded_dec received words against the decode table %d of 8192\n", table_words);
-    const bool ok = mismatches == 0 && singles == 256 * 13 && singles_corrected == singles &&
-                    doubles == 256 * 78 && doubles_detected == doubles && doubles_miscorrected == 0 &&
+    const bool ok = mismatches == 0 && clean == 256 && clean_right == clean && singles == 256 * 13 &&
+                    singles_corrected == singles && doubles == 256 * 78 && doubles_detected == doubles && doubles_miscorrected == 0 &&
                     table_words == 8192;
     std::printf("%s ks_secded_dec exhaustive (%d mismatches)\n", ok ? "PASS" : "FAIL", mismatches);
     return ok ? 0 : 1;
