@@ -357,7 +357,10 @@ Each group has its own enable, ``CTRL.MEM_EN`` (fields 0 .. 3) and
 ``CTRL.AUX_EN`` (field 4), both set at reset. The enabled masks are
 ``De = D & en`` and ``Ie = I & en``, ``en = {AUX_EN, MEM_EN, MEM_EN, MEM_EN,
 MEM_EN}``, as the control register stands in that cycle (a write takes effect
-from the next cycle).
+from the next cycle). Nothing seen while a group is disabled is kept: a
+difference that lasts past the re-enabling write is a difference of the cycles
+compared after it, and it alarms from the cycle after the write's access cycle
+on.
 
 Detection
 =========

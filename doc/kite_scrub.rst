@@ -541,7 +541,8 @@ overwritten: a master write in the write-back cycle itself cannot happen
 (the write-back owns the port, the master is paused and writes after it), and
 one in the cycle before has removed its lanes already.
 
-A pending write-back is issued like a scrub read (rule 3: in an idle cycle or
+A pending write-back is issued like a scrub read (the Steal choice of the owner
+rules above: in an idle cycle or
 when forced) and before any due scrub read. It drives ``m_ram_we`` with the
 slot's lanes and the freshly encoded corrected bytes on all four lanes. At its
 grant the slot empties and WB_DONE counts one. Uncorrectable lanes are never

@@ -8,11 +8,10 @@ export VERILOG_FILES = $(addprefix $(KG_ROOT)/,$(shell cat $(KG_ROOT)/rtl/kite_l
 export VERILOG_INCLUDE_DIRS = $(KG_ROOT)/rtl/kite_lockstep $(KG_ROOT)/rtl/common
 export SDC_FILE = $(KG_ROOT)/flow/kite_lockstep/constraint.sdc
 
-# DELAY 0 is the timing corner of the block: pri_in reaches shd_in as a wire
-# and both cores' outputs enter the compare straight from the ports. A larger
-# DELAY only adds delay-line flops between ports and flops; KL_SYNTH_DELAY
-# selects it for a size figure.
-KL_SYNTH_DELAY ?= 0
+# DELAY 2, the default, is what an integrator gets and what is timed by
+# default; KL_SYNTH_DELAY=0 times the build in which pri_in reaches shd_in as
+# a wire and the primary's outputs enter the compare straight from the ports.
+KL_SYNTH_DELAY ?= 2
 export VERILOG_TOP_PARAMS = DELAY $(KL_SYNTH_DELAY)
 
 export SYNTH_HDL_FRONTEND = slang

@@ -50,12 +50,11 @@ module kite_lockstep #(
   localparam integer CMP_W = KL_CMP_FIXED_W + ADDR_W + AUX_W;
   // The shadow is held in reset while its input line fills.
   localparam [IN_W-1:0] IN_RESET_VALUE = {{(IN_W - 1) {1'b0}}, 1'b1} << KL_IN_RESET_BIT;
-  localparam integer DELAY_MIN = 0;
 
   // Verilog-2005 has no elaboration-time error task: a broken rule instantiates
   // a module that does not exist, so every tool stops and names the rule.
   generate
-    if (DELAY < DELAY_MIN || DELAY > KL_DELAY_MAX) begin : g_bad_delay
+    if (DELAY < KL_DELAY_MIN || DELAY > KL_DELAY_MAX) begin : g_bad_delay
       kite_lockstep_DELAY_out_of_range u_bad_param ();
     end
     if (IN_W < KL_IN_W_MIN || IN_W > KL_IN_W_MAX) begin : g_bad_in_w

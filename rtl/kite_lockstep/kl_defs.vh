@@ -5,6 +5,7 @@
 /* verilator lint_off UNUSEDPARAM */
 
 // Parameter ranges, checked at elaboration in the top level.
+localparam integer KL_DELAY_MIN = 0;
 localparam integer KL_DELAY_MAX = 3;
 localparam integer KL_IN_W_MIN = 35;
 localparam integer KL_IN_W_MAX = 64;

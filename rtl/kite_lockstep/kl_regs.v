@@ -44,7 +44,7 @@ module kl_regs #(
   localparam integer ADDR_MSB = KL_CMP_ADDR_LSB + ADDR_W - 1;
   localparam integer WE_MSB = ADDR_MSB + KL_WE_W;
   localparam integer WDATA_MSB = WE_MSB + KL_WDATA_W;
-  localparam integer WARM_W = 2;
+  localparam integer WARM_W = $clog2(KL_DELAY_MAX + 1);
   localparam integer REG_SEL_W = KL_APB_ADDR_W - 2;
   localparam integer STAMP_W = KL_STAMP_W;
 

@@ -65,15 +65,6 @@ private:
     uint32_t aux_value() const;
     kl::Params params_;
     uint64_t idle_key_;
-    bool irq_level_ = false;
-    struct Outstanding {
-        uint64_t cycle;
-        int field;
-    };
-    std::vector<Outstanding> outstanding_;
-    kl::Inputs in_before_flips_;
-    bool qualified_in(const kl::Inputs& in, int field) const;
-    void track_flags(uint32_t fields);
     uint32_t idle_per_256_;
     Rng junk_;
     uint64_t executed_base_ = 0;

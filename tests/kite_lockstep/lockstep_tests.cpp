@@ -1,10 +1,13 @@
 // Block-level tests of kite_lockstep: identical runs (false alarms), flipped shadow bits,
-// register self-tests and the named corner cases, each run in a process of its own.
+// register self-tests, the named corner cases, and directed tests that drive the ports alone
+// with expected values typed in from the specification; each test runs in a process of its own.
 #include <algorithm>
 #include <chrono>
 #include <cstdio>
 #include <cstring>
 #include <fstream>
+#include <iterator>
+#include <memory>
 #include <numeric>
 #include <sstream>
 #include <string>
@@ -148,7 +151,9 @@ void clear_all(Bench& bench) {
 void print_flip_figures(Bench& bench) {
     figure("flips flagged in their field within 2 cycles", double(bench.flips_flagged), "flips",
            bench.flips_flagged == bench.flips_expected && bench.flips_missed == 0);
-    figure("flips flagged after 2 cycles", double(bench.latency_hist[2]), "flips", true);
+    // The specification flags a flip exactly one cycle after the divergent cycle.
+    figure("flips flagged two cycles after the divergence (specified: one)",
+           double(bench.latency_hist[2]), "flips", bench.latency_hist[2] == 0);
     figure("false alarms", double(bench.false_alarms), "cycles", bench.false_alarms == 0);
 }
 
@@ -355,6 +360,7 @@ bool test_group_disable() {
         const uint32_t ctrl = mem_off ? kl::kCtrlAuxEn : kl::kCtrlMemEn;
         bench.apb_write(kl::kRegCtrl, ctrl);
         bench.harness_enables = mem_off ? 0x10 : 0x0F;
+        const uint64_t expected_before = bench.flips_expected;
         for (int flip = 0; flip < 60; ++flip) {
             const int field = int(bench.rng.below(5));
             kl::CoreOut pri;
@@ -365,15 +371,17 @@ bool test_group_disable() {
             bench.run(bench.rng.below(6));
         }
         bench.run(3);
-        const ApbResult count = bench.apb_read(kl::kRegCount);
         const bool disabled_flips = bench.flips_silent > 0;
         if (!disabled_flips) bench.fail("no flip of a disabled group");
-        // Only the enabled group's flips count.
+        // Only the enabled group's flips count, one real event each, saturating.
+        const uint64_t count_max = (1ull << bench.params.count_w) - 1;
+        const uint64_t enabled_flips = bench.flips_expected - expected_before;
+        expect_read(bench, kl::kRegCount, uint32_t(std::min(enabled_flips, count_max)),
+                    "COUNT after flips with one group disabled");
         clear_all(bench);
         bench.apb_write(kl::kRegCtrl, kl::kCtrlReset);
         bench.harness_enables = 0x1F;
         bench.run(50);   // nothing from the disabled period may show now
-        (void)count;
         const int field = mem_off ? int(bench.rng.below(4)) : kl::kFieldAux;
         kl::CoreOut pri;
         kl::CoreOut shd;
@@ -779,6 +787,582 @@ bool test_reset_idle() {
     return bench.ok();
 }
 
+// Directed tests on the ports alone, no cores: each cycle's inputs are chosen, and every
+// expected value is typed in from the specification's rules (Compare groups, Detection,
+// First-mismatch record and count, Self-test, Registers). The reference model runs alongside as
+// a second opinion on every output.
+class PortBench {
+public:
+    explicit PortBench(const std::string& name)
+        : params(build_params()), dut(make_dut(params)), model(params), rng(g_seed * 13 + 7), name_(name) {}
+
+    kl::Params params;
+    std::unique_ptr<Dut> dut;
+    kl::Model model;
+    Rng rng;
+    kl::Inputs in;             // inputs of the coming cycle; the APB inputs persist
+    kl::Outputs out;           // outputs of the cycle just run
+    uint64_t since_rst = 0;    // cycles with rst low: the value CYCLE reads in the coming cycle
+    std::deque<kl::CoreOut> pri_history;   // primary's outputs driven, newest first
+
+    uint32_t addr_mask() const { return uint32_t((1ull << params.addr_w) - 1); }
+    uint32_t aux_mask() const { return params.aux_w >= 32 ? 0xFFFFFFFFu : ((1u << params.aux_w) - 1); }
+
+    // A primary output of the coming cycle: a request with the given enables, or idle junk.
+    kl::CoreOut primary_output(bool req, uint32_t we) {
+        kl::CoreOut pri;
+        pri.req = req;
+        pri.addr = rng.u32() & addr_mask();
+        pri.we = req ? we : (rng.u32() & 0xF);
+        pri.wdata = rng.u32();
+        pri.aux = rng.u32() & aux_mask();
+        return pri;
+    }
+
+    // The primary's output that meets the coming cycle's shadow output (DELAY cycles earlier).
+    kl::CoreOut delayed() const {
+        if (params.delay == 0) return in.pri;
+        return pri_history[params.delay - 1];
+    }
+
+    // The shadow in lockstep: the delayed primary's meaningful outputs, fresh junk elsewhere.
+    kl::CoreOut lockstep_shadow() {
+        kl::CoreOut shd = delayed();
+        if (!shd.req) {
+            shd.addr = rng.u32() & addr_mask();
+            shd.we = rng.u32() & 0xF;
+        }
+        if (!shd.req || shd.we == 0) shd.wdata = rng.u32();
+        return shd;
+    }
+
+    // One cycle with the inputs in `in`: the outputs of the cycle, then the clock edge.
+    void cycle() {
+        out = dut->eval(in);
+        const kl::Outputs want = model.eval(in);
+        if (started_ && (out.mismatch != want.mismatch || out.mismatch_fields != want.mismatch_fields ||
+            out.lockstep_error != want.lockstep_error || out.prdata != want.prdata ||
+            out.pslverr != want.pslverr || out.shd_in != want.shd_in)) {
+            char text[200];
+            std::snprintf(text, sizeof text, "design and model differ: mismatch %d/%d fields 0x%x/0x%x error %d/%d",
+                          out.mismatch, want.mismatch, out.mismatch_fields, want.mismatch_fields,
+                          out.lockstep_error, want.lockstep_error);
+            fail(text);
+        }
+        model.edge(in);
+        dut->tick();
+        since_rst = in.rst ? 0 : since_rst + 1;
+        if (in.rst) started_ = true;
+        ++cycles_;
+    }
+
+    // Drives the primary with `pri` for the coming cycle and pushes it into the history after the edge.
+    void run_cycle(const kl::CoreOut& pri, const kl::CoreOut& shd) {
+        in.pri = pri;
+        in.shd = shd;
+        cycle();
+        pri_history.push_front(pri);
+        if (pri_history.size() > 8) pri_history.pop_back();
+    }
+
+    // A cycle in lockstep; returns its outputs.
+    bool allow_writes = true;    // whether lockstep cycles may carry primary writes
+    uint32_t shadow_aux_xor = 0; // a lasting aux divergence of the shadow in lockstep cycles
+    const kl::Outputs& lockstep_cycle() {
+        const bool write = allow_writes && rng.chance(0.5);
+        in.pri = primary_output(rng.chance(0.7), write ? (1u << rng.below(4)) : 0);
+        kl::CoreOut shd = lockstep_shadow();
+        shd.aux ^= shadow_aux_xor;
+        run_cycle(in.pri, shd);
+        return out;
+    }
+
+    void reset(int cycles) {
+        in.rst = true;
+        in.pri_in = 1ull << kl::kInResetBit;
+        for (int i = 0; i < cycles; ++i) lockstep_cycle();
+        in.rst = false;
+        in.pri_in = 0;
+    }
+
+    // APB accesses in lockstep cycles: setup phase, then access phase; the access phase's outputs.
+    ApbResult access(bool write, uint32_t offset, uint32_t data) {
+        in.psel = true;
+        in.penable = false;
+        in.pwrite = write;
+        in.paddr = (offset & 0xFFC) | rng.below(4);
+        in.pwdata = data;
+        lockstep_cycle();
+        if (out.pslverr || out.prdata != 0) fail("PSLVERR or read data in a setup phase");
+        in.penable = true;
+        lockstep_cycle();
+        const ApbResult result{out.prdata, out.pslverr};
+        in.psel = false;
+        in.penable = false;
+        in.pwrite = false;
+        return result;
+    }
+    uint32_t read(uint32_t offset) {
+        const ApbResult result = access(false, offset, rng.u32());
+        if (result.slverr) fail("PSLVERR on a read of mapped offset " + std::to_string(offset));
+        return result.rdata;
+    }
+    void write(uint32_t offset, uint32_t data) {
+        if (access(true, offset, data).slverr) fail("PSLVERR on a write of mapped offset " + std::to_string(offset));
+    }
+    void expect(uint32_t offset, uint32_t want, const char* what) {
+        const uint32_t got = read(offset);
+        if (got != want) {
+            char text[160];
+            std::snprintf(text, sizeof text, "%s reads 0x%08x, expected 0x%08x", what, got, want);
+            fail(text);
+        }
+    }
+
+    bool fail(const std::string& what) {
+        if (errors_ < 20) std::printf("FAIL %s cycle %llu: %s\n", name_.c_str(), (unsigned long long)cycles_, what.c_str());
+        ++errors_;
+        return false;
+    }
+    bool ok() const { return errors_ == 0; }
+
+private:
+    std::string name_;
+    int errors_ = 0;
+    uint64_t cycles_ = 0;
+    bool started_ = false;   // a reset edge has passed: the state is known
+};
+
+// One compare case: how the delayed primary is shaped, how the shadow departs from it, and
+// the fields the specification's compare table flags for it.
+struct CompareCase {
+    const char* name;
+    bool pri_req;
+    uint32_t pri_we;
+    void (*shadow_change)(kl::CoreOut& shd, const kl::Params& params);
+    uint32_t want_fields;
+};
+
+const CompareCase kCompareCases[] = {
+    // Both idle: address, enables and write data differ, nothing is compared but request and aux.
+    {"both idle, junk differs", false, 0,
+     [](kl::CoreOut& shd, const kl::Params&) { shd.addr ^= 1; shd.we ^= 0x5; shd.wdata ^= 0xFFFF0000u; }, 0x00},
+    // Both read: the write data of a read carries no meaning.
+    {"both read, write data differs", true, 0, [](kl::CoreOut& shd, const kl::Params&) { shd.wdata ^= 0x00FF00FFu; },
+     0x00},
+    // The primary writes, the shadow reads: enables differ, write data is not compared.
+    {"write against read", true, 0xF, [](kl::CoreOut& shd, const kl::Params&) { shd.we = 0; shd.wdata ^= 1; }, 0x04},
+    {"both write, data differs", true, 0x3, [](kl::CoreOut& shd, const kl::Params&) { shd.wdata ^= 1u << 5; }, 0x08},
+    // A request on one side only: the other side's address and enables carry no meaning.
+    {"request on the primary only", true, 0x1,
+     [](kl::CoreOut& shd, const kl::Params&) { shd.req = false; shd.addr ^= 3; shd.we ^= 2; shd.wdata ^= 1; }, 0x01},
+    {"request on the shadow only", false, 0x0,
+     [](kl::CoreOut& shd, const kl::Params&) { shd.req = true; shd.we = 0xF; }, 0x01},
+    {"aux differs", false, 0, [](kl::CoreOut& shd, const kl::Params&) { shd.aux ^= 1; }, 0x10},
+    {"address top bit and aux top bit", true, 0,
+     [](kl::CoreOut& shd, const kl::Params& params) {
+         shd.addr ^= 1u << (params.addr_w - 1);
+         shd.aux ^= 1u << (params.aux_w - 1);
+     },
+     0x12},
+    {"enables of a write", true, 0xC, [](kl::CoreOut& shd, const kl::Params&) { shd.we = 0x3; shd.wdata ^= 1; },
+     0x0C},
+};
+
+// Runs one compare case in the coming cycle and checks mismatch in that cycle (low), the next
+// (the case's fields) and the one after (low). Returns the cycle counter value of the case.
+uint64_t run_compare_case(PortBench& bench, const CompareCase& test) {
+    const int delay = bench.params.delay;
+    // Shape the primary's output that the compare meets DELAY cycles from now.
+    kl::CoreOut shaped = bench.primary_output(test.pri_req, test.pri_we);
+    if (delay == 0) {
+        bench.in.pri = shaped;
+    } else {
+        kl::CoreOut shd = bench.lockstep_shadow();
+        bench.run_cycle(shaped, shd);
+        if (bench.out.mismatch) bench.fail(std::string(test.name) + ": mismatch before the case");
+        for (int i = 1; i < delay; ++i) {
+            if (bench.lockstep_cycle().mismatch) bench.fail(std::string(test.name) + ": mismatch before the case");
+        }
+        bench.in.pri = bench.primary_output(bench.rng.chance(0.5), 0);
+    }
+    kl::CoreOut shd = bench.delayed();
+    test.shadow_change(shd, bench.params);
+    const uint64_t stamp = bench.since_rst;
+    bench.run_cycle(bench.in.pri, shd);
+    if (bench.out.mismatch) bench.fail(std::string(test.name) + ": mismatch in the divergent cycle");
+    const kl::Outputs& next = bench.lockstep_cycle();
+    if (next.mismatch_fields != test.want_fields || next.mismatch != (test.want_fields != 0)) {
+        char text[160];
+        std::snprintf(text, sizeof text, "%s: mismatch %d fields 0x%x one cycle later, expected 0x%x", test.name,
+                      next.mismatch, next.mismatch_fields, test.want_fields);
+        bench.fail(text);
+    }
+    if (bench.lockstep_cycle().mismatch) bench.fail(std::string(test.name) + ": mismatch two cycles later");
+    return stamp;
+}
+
+// The shadow's request and address of a compare case, from the delayed primary it meets.
+bool shadow_req_of(const CompareCase& test, const kl::CoreOut& pri) {
+    kl::CoreOut shd = pri;
+    kl::Params params = build_params();
+    test.shadow_change(shd, params);
+    return shd.req;
+}
+uint32_t shadow_addr_of(const CompareCase& test, const kl::CoreOut& pri, const kl::Params& params) {
+    kl::CoreOut shd = pri;
+    test.shadow_change(shd, params);
+    return shd.addr;
+}
+
+// Compare groups, the exact cycle of mismatch, the warm-up, the record and the count.
+bool test_directed_compare() {
+    PortBench bench("lockstep_directed_compare");
+    const int delay = bench.params.delay;
+    uint64_t cases_right = 0;
+    for (int round = 0; round < 20 && bench.ok(); ++round) {
+        bench.reset(1 + int(bench.rng.below(3)));
+        // Warm-up: every field differs in every cycle before cycle DELAY; nothing may show.
+        for (int cycle = 0; cycle < delay; ++cycle) {
+            kl::CoreOut pri = bench.primary_output(true, 0xF);
+            kl::CoreOut shd = pri;
+            shd.req = bench.rng.chance(0.5);
+            shd.addr = ~pri.addr & bench.addr_mask();
+            shd.we = 0x1;
+            shd.wdata = ~pri.wdata;
+            shd.aux = ~pri.aux & bench.aux_mask();
+            bench.run_cycle(pri, shd);
+            if (bench.out.mismatch || bench.out.lockstep_error) bench.fail("alarm during the warm-up");
+        }
+        // Cycle DELAY: the first compared cycle; its divergence shows in cycle DELAY + 1.
+        if (bench.since_rst != uint64_t(delay)) bench.fail("warm-up length");
+        {
+            bench.in.pri = bench.primary_output(bench.rng.chance(0.5), 0);
+            const kl::CoreOut pri = bench.in.pri;
+            kl::CoreOut shd = bench.delayed();
+            shd.aux ^= 1u << bench.rng.below(bench.params.aux_w);
+            bench.run_cycle(pri, shd);
+            if (bench.out.mismatch || bench.out.lockstep_error) bench.fail("alarm in the first compared cycle");
+            bench.lockstep_cycle();
+            if (bench.out.mismatch_fields != 0x10 || !bench.out.mismatch || !bench.out.lockstep_error) {
+                bench.fail("divergence of the first compared cycle not flagged in cycle DELAY + 1");
+            }
+        }
+        bench.expect(kl::kRegFirstStamp, uint32_t(delay), "FIRST_STAMP of the first compared cycle");
+        bench.expect(kl::kRegCount, 1, "COUNT after the first compared cycle");
+        bench.write(kl::kRegStatus, 0x7);
+        bench.write(kl::kRegCount, 0);
+        // Every compare case; the first one with fields is the record.
+        uint32_t events = 0;
+        bool recorded = false;
+        uint32_t want_info = 0;
+        uint64_t want_stamp = 0;
+        uint32_t want_pri_addr = 0;
+        uint32_t want_shd_addr = 0;
+        const size_t first = bench.rng.below(uint32_t(std::size(kCompareCases)));
+        for (size_t step = 0; step < std::size(kCompareCases); ++step) {
+            const CompareCase& test = kCompareCases[(first + step) % std::size(kCompareCases)];
+            const uint64_t stamp = run_compare_case(bench, test);
+            if (test.want_fields == 0) continue;
+            ++events;
+            if (!recorded) {
+                recorded = true;
+                // The delayed primary and the shadow of the case's cycle, from the history.
+                const kl::CoreOut& pri = bench.pri_history[delay + 2];
+                want_info = test.want_fields | (groups_of(test.want_fields) << 8) | (uint32_t(pri.req) << 16);
+                want_stamp = stamp;
+                want_pri_addr = pri.addr;
+                want_shd_addr = shadow_addr_of(test, pri, bench.params);
+                want_info |= uint32_t(shadow_req_of(test, pri)) << 17;
+            }
+        }
+        bench.expect(kl::kRegStatus, kl::kStatusMismatch | kl::kStatusError, "STATUS after the compare cases");
+        bench.expect(kl::kRegCount, events, "COUNT after the compare cases");
+        bench.expect(kl::kRegFirstInfo, want_info, "FIRST_INFO after the compare cases");
+        bench.expect(kl::kRegFirstStamp, uint32_t(want_stamp), "FIRST_STAMP after the compare cases");
+        bench.expect(kl::kRegFirstPriAddr, want_pri_addr, "FIRST_PRI_ADDR after the compare cases");
+        bench.expect(kl::kRegFirstShdAddr, want_shd_addr, "FIRST_SHD_ADDR after the compare cases");
+        if (bench.ok()) ++cases_right;
+    }
+    figure("directed compare rounds right", double(cases_right), "rounds", cases_right == 20);
+    return bench.ok();
+}
+
+// A compare case with the expected fields of a disabled group: none.
+CompareCase disabled_case(const CompareCase& test) {
+    CompareCase copy = test;
+    copy.want_fields = 0;
+    return copy;
+}
+
+// Group enables: a divergence while its group is disabled raises nothing and leaves nothing
+// behind; after re-enabling, identical cycles stay quiet and only a new divergence alarms.
+bool test_directed_groups() {
+    PortBench bench("lockstep_directed_groups");
+    const CompareCase& mem_case = kCompareCases[3];   // both write, data differs: 0x08
+    const CompareCase& mem_case2 = kCompareCases[4];  // request on the primary only: 0x01
+    const CompareCase& aux_case = kCompareCases[6];   // aux differs: 0x10
+    uint64_t rounds_right = 0;
+    for (int round = 0; round < 10 && bench.ok(); ++round) {
+        bench.reset(2);
+        for (int i = 0; i < 6; ++i) bench.lockstep_cycle();
+        const bool mem_group = round % 2 == 0;
+        bench.write(kl::kRegCtrl, mem_group ? kl::kCtrlAuxEn : kl::kCtrlMemEn);
+        const int divergences = 1 + int(bench.rng.below(4));
+        for (int i = 0; i < divergences; ++i) {
+            if (mem_group) {
+                run_compare_case(bench, disabled_case(i % 2 ? mem_case2 : mem_case));
+            } else {
+                run_compare_case(bench, disabled_case(aux_case));
+            }
+        }
+        if (bench.out.lockstep_error) bench.fail("lockstep_error from a disabled group");
+        bench.expect(kl::kRegStatus, 0, "STATUS after divergences of a disabled group");
+        bench.expect(kl::kRegCount, 0, "COUNT after divergences of a disabled group");
+        bench.write(kl::kRegCtrl, kl::kCtrlReset);
+        for (int i = 0; i < 20; ++i) {
+            if (bench.lockstep_cycle().mismatch) bench.fail("alarm after re-enabling without a new divergence");
+        }
+        bench.expect(kl::kRegStatus, 0, "STATUS after re-enabling");
+        const CompareCase& fresh = mem_group ? mem_case : aux_case;
+        run_compare_case(bench, fresh);
+        bench.expect(kl::kRegStatus, kl::kStatusMismatch | kl::kStatusError, "STATUS after a new divergence");
+        bench.expect(kl::kRegCount, 1, "COUNT after a new divergence");
+        const uint32_t info = bench.read(kl::kRegFirstInfo);
+        if ((info & 0x31F) != (fresh.want_fields | (groups_of(fresh.want_fields) << 8))) {
+            bench.fail("FIRST_INFO of the new divergence: fields or groups wrong");
+        }
+        if (bench.ok()) ++rounds_right;
+    }
+    // A divergence that lasts across the re-enable: the cycles compared with the group enabled
+    // differ, so they alarm, from the cycle after the CTRL write's access cycle on (a write
+    // takes effect from the next cycle; mismatch one cycle after that).
+    bench.reset(2);
+    for (int i = 0; i < 6; ++i) bench.lockstep_cycle();
+    bench.write(kl::kRegCtrl, kl::kCtrlMemEn);
+    bench.shadow_aux_xor = 1;
+    for (int i = 0; i < 10; ++i) {
+        if (bench.lockstep_cycle().mismatch) bench.fail("lasting aux divergence flagged while aux is disabled");
+    }
+    bench.write(kl::kRegCtrl, kl::kCtrlReset);
+    if (bench.out.mismatch) bench.fail("lasting divergence flagged in the re-enabling access cycle");
+    if (bench.lockstep_cycle().mismatch) bench.fail("lasting divergence flagged one cycle after the re-enabling write");
+    if (bench.lockstep_cycle().mismatch_fields != 0x10) {
+        bench.fail("lasting divergence not flagged in the first cycle after one compared with aux enabled");
+    }
+    for (int i = 0; i < 3; ++i) {
+        if (bench.lockstep_cycle().mismatch_fields != 0x10) bench.fail("lasting divergence not flagged every cycle");
+    }
+    bench.shadow_aux_xor = 0;
+    bench.lockstep_cycle();
+    if (bench.lockstep_cycle().mismatch) bench.fail("mismatch after the divergence ended");
+    figure("directed group-enable rounds right", double(rounds_right), "rounds", rounds_right == 10);
+    return bench.ok();
+}
+
+// Self-test: flagged with its own status bit, raising lockstep_error only with INJ_ERR,
+// never counted or recorded; a write-data self-test waits for a write of both cores; a
+// disabled group consumes it unflagged; an out-of-range arm changes nothing; a cancel wins.
+bool test_directed_selftest() {
+    PortBench bench("lockstep_directed_selftest");
+    const int addr_w = bench.params.addr_w;
+    const uint32_t aux_lsb = 37 + uint32_t(addr_w);
+    const uint32_t wdata_lsb = 1 + uint32_t(addr_w) + 4;
+    const uint32_t cmp_w = uint32_t(bench.params.cmp_w());
+    bench.reset(2);
+    for (int i = 0; i < 6; ++i) bench.lockstep_cycle();
+    // Aux bit, no INJ_ERR: applied in the cycle after the access, flagged the cycle after that.
+    const uint32_t aux_index = aux_lsb + bench.rng.below(bench.params.aux_w);
+    bench.write(kl::kRegInject, kl::kInjArm | aux_index);
+    if (bench.lockstep_cycle().mismatch) bench.fail("self-test flagged in its applied cycle");
+    const kl::Outputs flagged = bench.lockstep_cycle();
+    if (!flagged.mismatch || flagged.mismatch_fields != 0x10) bench.fail("aux self-test not flagged one cycle after it");
+    if (flagged.lockstep_error) bench.fail("self-test raised lockstep_error without INJ_ERR");
+    bench.expect(kl::kRegStatus, kl::kStatusInjected, "STATUS after an aux self-test");
+    bench.expect(kl::kRegCount, 0, "COUNT after a self-test");
+    bench.expect(kl::kRegFirstInfo, 0, "FIRST_INFO after a self-test");
+    bench.expect(kl::kRegInject, aux_index | (0x10u << 16), "INJECT after an aux self-test");
+    if (bench.out.lockstep_error) bench.fail("lockstep_error after a self-test without INJ_ERR");
+    bench.write(kl::kRegStatus, kl::kStatusInjected);
+    // Write-data bit with INJ_ERR: pending while neither core writes, applied at the first
+    // cycle in which both write.
+    // No write may sit in the output line when the self-test is armed.
+    bench.allow_writes = false;
+    bench.write(kl::kRegCtrl, kl::kCtrlReset | kl::kCtrlInjErr);
+    for (int i = 0; i < 4; ++i) bench.lockstep_cycle();
+    const uint32_t wdata_index = wdata_lsb + bench.rng.below(32);
+    bench.write(kl::kRegInject, kl::kInjArm | wdata_index);
+    for (int i = 0; i < 12; ++i) {
+        if (bench.lockstep_cycle().mismatch) bench.fail("write-data self-test applied without a write");
+    }
+    // INJ_FIELDS still holds the fields of the last applied self-test, the aux one.
+    bench.expect(kl::kRegInject, wdata_index | (1u << 8) | (0x10u << 16), "INJECT pending while no core writes");
+    // One primary write; it meets the compare DELAY cycles later, the shadow writing alike.
+    bench.in.pri = bench.primary_output(true, 0xF);
+    bench.run_cycle(bench.in.pri, bench.lockstep_shadow());
+    int seen_at = -1;
+    for (int i = 0; i < 6 && seen_at < 0; ++i) {
+        if (bench.lockstep_cycle().mismatch) {
+            seen_at = i;
+            if (bench.out.mismatch_fields != 0x08) bench.fail("write-data self-test flagged other fields");
+            if (!bench.out.lockstep_error) bench.fail("self-test with INJ_ERR did not raise lockstep_error");
+        }
+    }
+    // The write is compared in cycle DELAY after it; the flag is one cycle later.
+    if (seen_at != bench.params.delay) {
+        bench.fail("write-data self-test flagged " + std::to_string(seen_at) + " cycles after the write's cycle + 1");
+    }
+    bench.expect(kl::kRegStatus, kl::kStatusInjected | kl::kStatusError, "STATUS after a self-test with INJ_ERR");
+    bench.expect(kl::kRegCount, 0, "COUNT after a self-test with INJ_ERR");
+    bench.write(kl::kRegStatus, 0x7);
+    bench.write(kl::kRegCtrl, kl::kCtrlReset);
+    // A disabled group: applied and consumed, not flagged.
+    bench.write(kl::kRegCtrl, kl::kCtrlMemEn);
+    bench.write(kl::kRegInject, kl::kInjArm | aux_index);
+    for (int i = 0; i < 4; ++i) {
+        if (bench.lockstep_cycle().mismatch) bench.fail("self-test of a disabled group flagged");
+    }
+    bench.expect(kl::kRegInject, aux_index, "INJECT after a self-test of a disabled group");
+    bench.expect(kl::kRegStatus, 0, "STATUS after a self-test of a disabled group");
+    bench.write(kl::kRegCtrl, kl::kCtrlReset);
+    // An arm with an index out of range changes nothing; a cancel clears pending, keeps the index.
+    bench.write(kl::kRegInject, kl::kInjArm | cmp_w);
+    bench.expect(kl::kRegInject, aux_index, "INJECT after an out-of-range arm");
+    bench.write(kl::kRegInject, kl::kInjArm | wdata_index);
+    bench.write(kl::kRegInject, kl::kInjArm | (0x7Fu));
+    bench.expect(kl::kRegInject, wdata_index | (1u << 8), "INJECT pending after an out-of-range arm");
+    bench.write(kl::kRegInject, 0x7Fu);
+    bench.expect(kl::kRegInject, wdata_index, "INJECT after a cancel");
+    bench.allow_writes = true;
+    for (int i = 0; i < 20; ++i) {
+        if (bench.lockstep_cycle().mismatch) bench.fail("cancelled self-test applied");
+    }
+    bench.expect(kl::kRegStatus, 0, "STATUS after a cancelled self-test");
+    figure("directed self-test checks", bench.ok() ? 1 : 0, "", bench.ok());
+    return bench.ok();
+}
+
+// Register map: every word offset read and written; PSLVERR exactly on the unmapped ones, in
+// the access phase only; read data zero there and in writes; no unmapped write acts; STATUS
+// write-one-to-clear bit by bit.
+bool test_directed_apb() {
+    PortBench bench("lockstep_directed_apb");
+    const kl::Params& params = bench.params;
+    const uint32_t config = uint32_t(params.delay) | (uint32_t(params.aux_w) << 8) |
+                            (uint32_t(params.addr_w) << 16) | (uint32_t(params.count_w) << 24);
+    const uint32_t last_mapped = 0x028;
+    bench.reset(2);
+    uint64_t unmapped_right = 0;
+    uint64_t mismatches = 0;
+    for (uint32_t offset = 0; offset < 0x1000; offset += 4) {
+        const bool mapped = offset <= last_mapped;
+        const bool read_only = offset == kl::kRegId || offset == kl::kRegConfig || offset == kl::kRegCycle ||
+                               (offset >= kl::kRegFirstInfo && offset <= kl::kRegFirstShdAddr);
+        const ApbResult read = bench.access(false, offset, bench.rng.u32());
+        mismatches += bench.out.mismatch;
+        if (read.slverr != !mapped) bench.fail("PSLVERR wrong on a read of offset " + std::to_string(offset));
+        if (!mapped && read.rdata != 0) bench.fail("read data on unmapped offset " + std::to_string(offset));
+        if (offset == kl::kRegId && read.rdata != kl::kIdValue) bench.fail("ID wrong");
+        if (offset == kl::kRegConfig && read.rdata != config) bench.fail("CONFIG wrong");
+        if (mapped && !read_only) continue;
+        const ApbResult write = bench.access(true, offset, bench.rng.u32() | kl::kInjArm);
+        mismatches += bench.out.mismatch;
+        if (write.slverr != !mapped) bench.fail("PSLVERR wrong on a write of offset " + std::to_string(offset));
+        if (write.rdata != 0) bench.fail("read data in a write access to offset " + std::to_string(offset));
+        if (!mapped && read.slverr && write.slverr && read.rdata == 0) ++unmapped_right;
+    }
+    for (int i = 0; i < 8; ++i) mismatches += bench.lockstep_cycle().mismatch;
+    if (mismatches != 0) bench.fail("mismatch during the register sweep: an unmapped write acted");
+    bench.expect(kl::kRegCtrl, kl::kCtrlReset, "CTRL after the sweep");
+    bench.expect(kl::kRegStatus, 0, "STATUS after the sweep");
+    bench.expect(kl::kRegCount, 0, "COUNT after the sweep");
+    bench.expect(kl::kRegInject, 0, "INJECT after the sweep");
+    bench.expect(kl::kRegFirstInfo, 0, "FIRST_INFO after the sweep");
+    // STATUS bit by bit: a real mismatch (MISMATCH, ERROR) and a self-test (INJECTED).
+    run_compare_case(bench, kCompareCases[6]);
+    bench.write(kl::kRegInject, kl::kInjArm | (37u + uint32_t(params.addr_w)));
+    bench.lockstep_cycle();
+    bench.lockstep_cycle();
+    bench.expect(kl::kRegStatus, 0x7, "STATUS with all three bits set");
+    bench.write(kl::kRegStatus, 0);
+    bench.expect(kl::kRegStatus, 0x7, "STATUS after writing zero");
+    bench.write(kl::kRegStatus, kl::kStatusInjected);
+    bench.expect(kl::kRegStatus, 0x5, "STATUS after clearing INJECTED");
+    bench.write(kl::kRegStatus, kl::kStatusMismatch);
+    bench.expect(kl::kRegStatus, 0x4, "STATUS after clearing MISMATCH");
+    if (!bench.out.lockstep_error) bench.fail("lockstep_error fell before ERROR was cleared");
+    bench.write(kl::kRegStatus, kl::kStatusError | 0xFFFFFFF8u);
+    if (!bench.out.lockstep_error) bench.fail("lockstep_error fell in the clearing write's own cycle");
+    if (bench.lockstep_cycle().lockstep_error) bench.fail("lockstep_error after ERROR was cleared");
+    bench.expect(kl::kRegStatus, 0, "STATUS after clearing ERROR");
+    figure("unmapped offsets answered with PSLVERR, read and write", double(unmapped_right), "offsets",
+           unmapped_right == (0x1000 - last_mapped - 4) / 4);
+    return bench.ok();
+}
+
+// The shadow's reset through the input delay line: with DELAY 0 shd_in is pri_in; otherwise
+// shd_in holds only the core-reset bit in every reset cycle after the first reset edge and in
+// cycles 0 .. DELAY-1, then pri_in of DELAY cycles earlier; the shadow core leaves reset
+// exactly DELAY cycles after the primary.
+bool test_shadow_reset() {
+    Bench bench("lockstep_shadow_reset", g_seed);
+    const int delay = bench.params.delay;
+    const uint64_t reset_value = 1ull << kl::kInResetBit;
+    std::deque<uint64_t> pri_in_history;      // newest first
+    std::deque<uint64_t> pri_since_history;   // primary's cycles since its reset, newest first
+    uint64_t checked = 0;
+    uint64_t rst_cycles_after_edge = 0;
+    start_random(bench);
+    for (int round = 0; round < 200 && bench.ok(); ++round) {
+        const int rst_cycles = 1 + int(bench.rng.below(4));
+        const int extra = bench.rng.chance(0.3) ? 1 + int(bench.rng.below(3)) : 0;
+        const int run = delay + 2 + int(bench.rng.below(30));
+        for (int cycle = 0; cycle < rst_cycles + run; ++cycle) {
+            bench.rst = cycle < rst_cycles;
+            bench.core_reset_extra = cycle < rst_cycles + extra;
+            bench.step();
+            const uint64_t shd_in = bench.last_out.shd_in;
+            pri_in_history.push_front(bench.last_in.pri_in);
+            pri_since_history.push_front(bench.primary->since_reset);
+            if (pri_in_history.size() > 8) {
+                pri_in_history.pop_back();
+                pri_since_history.pop_back();
+            }
+            if (delay == 0) {
+                if (shd_in != bench.last_in.pri_in) bench.fail("shd_in is not pri_in at DELAY 0");
+                ++checked;
+                continue;
+            }
+            if (bench.last_in.rst) {
+                // The first reset cycle still shows the line's old contents.
+                if (cycle > 0) {
+                    ++rst_cycles_after_edge;
+                    if (shd_in != reset_value) bench.fail("shd_in not the reset value in a reset cycle");
+                }
+                continue;
+            }
+            const int since = cycle - rst_cycles;   // cycle number after the reset
+            if (since < delay) {
+                if (shd_in != reset_value) bench.fail("shd_in not the reset value while the line fills");
+            } else {
+                if (shd_in != pri_in_history[delay]) bench.fail("shd_in is not pri_in of DELAY cycles earlier");
+                if (bench.shadow->since_reset != pri_since_history[delay]) {
+                    bench.fail("shadow core not DELAY cycles behind the primary out of reset");
+                }
+            }
+            ++checked;
+        }
+    }
+    bench.rst = false;
+    bench.core_reset_extra = false;
+    bench.run(50);
+    figure("cycles of shd_in checked across resets", double(checked), "cycles", checked > 1000);
+    if (delay > 0) figure("reset cycles with the line's reset value", double(rst_cycles_after_edge), "cycles",
+                          rst_cycles_after_edge > 0);
+    print_flip_figures(bench);
+    return bench.ok();
+}
+
 struct TestCase {
     const char* name;
     bool (*run)();
@@ -798,6 +1382,11 @@ const TestCase kTests[] = {
     {"lockstep_register_races", test_register_races},
     {"lockstep_reset_activity", test_reset_activity},
     {"lockstep_reset_idle", test_reset_idle},
+    {"lockstep_directed_compare", test_directed_compare},
+    {"lockstep_directed_groups", test_directed_groups},
+    {"lockstep_directed_selftest", test_directed_selftest},
+    {"lockstep_directed_apb", test_directed_apb},
+    {"lockstep_shadow_reset", test_shadow_reset},
 };
 
 }  // namespace

@@ -59,7 +59,8 @@ $(foreach build,$(KL_BUILDS),$(eval $(call KL_BUILD_RULE,$(build))))
 
 KL_BINS := $(foreach build,$(KL_BUILDS),$(BUILD)/kite_lockstep/$(build)/Vkite_lockstep)
 
-# Unit test of the compare: kl_compare alone with its bound checkers, against the model's rules.
+# Unit test of the compare: kl_compare alone, against the model's rules; a checker bound to
+# kl_compare alone would come in through the filter (the checker list has none today).
 KL_UNIT_COMPARE := $(BUILD)/kite_lockstep/unit_compare/Vkl_compare
 $(KL_UNIT_COMPARE): $(KL_TB_DIR)/unit_compare.cpp $(KL_TB_DIR)/kl_model.cpp $(KL_TB_DIR)/kl_model.h \
 		$(KL_RTL) $(KL_SVA) rtl/kite_lockstep/kl_defs.vh
