@@ -15,6 +15,24 @@
 #define KI_CASES_DIR "tests/cases"
 #endif
 
+#ifndef KI_MODEL_ONLY
+// The design's own line events of the cycle last clocked, handed over by the bound test
+// probe (tests/kite_irqmon/ki_probe.sv).
+#include "Vkite_irqmon__Dpi.h"
+namespace {
+std::vector<ki::KiEvent> design_events;
+int design_latency_alarm = -1;   // -1: no alarm events handed over in the cycle
+int design_unanswered_alarm = -1;
+}
+void ki_probe_event(int line, int kind, int value) {
+    design_events.push_back({static_cast<ki::EventKind>(kind), line, static_cast<uint32_t>(value), 0});
+}
+void ki_probe_alarm(int latency_alarm, int unanswered_alarm) {
+    design_latency_alarm = latency_alarm;
+    design_unanswered_alarm = unanswered_alarm;
+}
+#endif
+
 namespace ki {
 
 namespace {
@@ -347,6 +365,9 @@ bool run_system(Bench& bench, const SystemConfig& config) {
     uint64_t alarm_windows = 0;
     uint64_t quiet_windows = 0;
     uint64_t events_checked = 0;
+    uint64_t design_events_checked = 0;
+    uint64_t alarm_cycles_checked = 0;   // cycles whose design alarm events matched the log
+    uint64_t alarm_events_seen = 0;      // of them, cycles with a latency above THRESHOLD
     uint64_t histogram_checks = 0;
     const uint64_t start_cycle = bench.cycle;
     const uint32_t line_mask = (1u << params.irq_w) - 1;
@@ -396,12 +417,44 @@ bool run_system(Bench& bench, const SystemConfig& config) {
         }
 
         log.process(now, memory.sources & line_mask, fetch);
+#ifndef KI_MODEL_ONLY
+        design_events.clear();
+        design_latency_alarm = -1;
+        design_unanswered_alarm = -1;
+#endif
         bench.tick();
         if (bench.failed()) break;
         if (!same_events(bench.model.events(), log.events)) {
             return bench.fail("model events" + describe(bench.model.events()) + ", event log" + describe(log.events));
         }
         events_checked += log.events.size();
+#ifndef KI_MODEL_ONLY
+        // Every latency, wait and service time as the design's line monitors measured it.
+        if (!same_events(design_events, log.events)) {
+            return bench.fail("design events" + describe(design_events) + ", event log" + describe(log.events));
+        }
+        design_events_checked += design_events.size();
+        // The design's alarm events of this cycle: a latency alarm exactly when an answered
+        // latency of the log is above THRESHOLD, an unanswered alarm exactly with an unanswered line.
+        bool want_latency_alarm = false;
+        bool want_unanswered_alarm = false;
+        for (const auto& event : log.events) {
+            want_latency_alarm |= event.kind == EventKind::kAnswered && event.value > log.threshold;
+            want_unanswered_alarm |= event.kind == EventKind::kUnanswered;
+        }
+        if (design_latency_alarm != int(want_latency_alarm) || design_unanswered_alarm != int(want_unanswered_alarm)) {
+            char text[160];
+            std::snprintf(text, sizeof text, "design alarm events latency %d unanswered %d, event log %d %d",
+                          design_latency_alarm, design_unanswered_alarm, int(want_latency_alarm),
+                          int(want_unanswered_alarm));
+            return bench.fail(text);
+        }
+        ++alarm_cycles_checked;
+        alarm_events_seen += want_latency_alarm;
+#else
+        ++alarm_cycles_checked;
+        design_events_checked += log.events.size();
+#endif
 
         if (apb_phase == 1 && bench.in.penable) {
             if (apb_checked) {
@@ -482,6 +535,11 @@ bool run_system(Bench& bench, const SystemConfig& config) {
     figure("service time max", double(log.service_max), "cycles", true);
     figure("latencies above threshold", double(log.above_threshold), "count", true);
     figure("events equal in model and event log (all)", double(events_checked), "count", events_checked > 0);
+    figure("design events equal to the event log (all)", double(design_events_checked), "count",
+           design_events_checked == events_checked && events_checked > 0);
+    figure("cycles with design alarm events as the log's", double(alarm_cycles_checked), "cycles",
+           alarm_cycles_checked > 0);
+    figure("of them with a latency above THRESHOLD", double(alarm_events_seen), "cycles", true);
     figure("histogram bin reads checked against the log", double(histogram_checks), "count", histogram_checks > 0);
     figure("register reads checked against the event log", double(reads_checked), "count", reads_checked > 0);
     figure("alarm windows (status set by a latency above)", double(alarm_windows), "count", true);
@@ -495,6 +553,8 @@ bool run_system(Bench& bench, const SystemConfig& config) {
     if (!enough) return bench.fail("too few interrupts measured before the cycle limit");
     if (hist_total != count) return bench.fail("histogram total differs from COUNT");
     if (runs_gcd && gcd_runs == 0) return bench.fail("no GCD run completed");
+    if (design_events_checked != events_checked) return bench.fail("design events not all checked");
+    if (alarm_cycles_checked == 0) return bench.fail("no design alarm event checked");
     if (reads_checked == 0 || events_checked == 0 || histogram_checks == 0) {
         return bench.fail("no register read or event checked");
     }

@@ -574,6 +574,304 @@ bool test_reset_in_operation(Bench& bench) {
     return true;
 }
 
+// Alarm events of both kinds in one cycle: LIMIT lowered under one line's wait makes it
+// unanswered in the very cycle a fetch answers another line above THRESHOLD. The record
+// takes the lowest-numbered line with its own kind and value; both status bits set.
+bool test_alarm_mixed_kinds(Bench& bench) {
+    const uint32_t threshold = 3;
+    for (int order = 0; order < 2 && !bench.failed(); ++order) {
+        const uint64_t stamp_zero = start(bench, bench.params.cnt_max(), threshold, 8, true);
+        // The line that rises first waits longer: it is the one the lowered LIMIT catches.
+        const int early = order == 0 ? 0 : 1;
+        const int late = 1 - early;
+        set_line(bench, early, true);
+        const uint64_t early_rise = bench.cycle;
+        bench.run(6);
+        set_line(bench, late, true);
+        const uint64_t late_rise = bench.cycle;
+        bench.run(2);
+        // LIMIT written in its access phase (cycle w); the fetch comes in w + 1, where the early
+        // line's wait exceeds the new LIMIT and the late line's does not.
+        const uint32_t new_limit = 6;
+        bench.write(kOffLimit, new_limit);
+        const uint64_t both = fetch(bench);
+        const uint32_t early_wait = uint32_t(both - early_rise);
+        const uint32_t late_latency = uint32_t(both - late_rise);
+        if (early_wait <= new_limit || late_latency > new_limit || late_latency <= threshold) {
+            return bench.fail("test set-up does not give the intended waits");
+        }
+        bench.tick();
+        if (!bench.expect(kOffStatus, kStatusLatency | kStatusUnanswered | kStatusRecord |
+                                          (0u << kStatusPendingLsb), "STATUS, both alarm kinds")) {
+            return false;
+        }
+        const uint32_t kind = early == 0 ? 1u : 0u;
+        const uint32_t value = early == 0 ? early_wait : late_latency;
+        if (!bench.expect(kOffFirstInfo, 0u | (kind << kFirstKindBit), "FIRST_INFO: line 0 with its kind")) return false;
+        if (!bench.expect(kOffFirstLatency, value, "FIRST_LATENCY of line 0")) return false;
+        if (!bench.expect(kOffFirstStamp, uint32_t(both - stamp_zero), "FIRST_STAMP")) return false;
+        if (!bench.expect(kOffUnanswered, 1, "UNANSWERED")) return false;
+        if (!bench.expect(kOffCount, 1, "COUNT")) return false;
+        if (!bench.expect(off_line_count(late), 1, "LINE_COUNT of the answered line")) return false;
+        if (!bench.expect(kOffLast, late_latency, "LAST")) return false;
+        if (!bench.last_out.alarm_irq) return bench.fail("alarm_irq low after both alarm kinds");
+    }
+    return !bench.failed();
+}
+
+// APB sequences the register map allows: an access phase with no setup before it still
+// writes, a setup phase held for two cycles answers in both following cycles, a setup that
+// is abandoned still answers in the next cycle, and nothing answers in a cycle after none.
+bool test_apb_sequences(Bench& bench) {
+    start(bench, bench.params.cnt_max(), bench.params.cnt_max(), 8);
+    // Access phase of a write with no setup phase before it.
+    bench.in.psel = true;
+    bench.in.penable = true;
+    bench.in.pwrite = true;
+    bench.in.paddr = kOffThreshold;
+    bench.in.pwdata = 5;
+    bench.tick();
+    bench.in = KiInputs();
+    core_busy(bench);
+    bench.tick();
+    if (bench.last_out.prdata != 0 || bench.last_out.pslverr) return bench.fail("answer after an access with no setup");
+    if (!bench.expect(kOffThreshold, 5, "THRESHOLD written by an access phase with no setup")) return false;
+    // A setup phase held for two cycles: each following cycle shows the register.
+    bench.in.psel = true;
+    bench.in.penable = false;
+    bench.in.pwrite = false;
+    bench.in.paddr = kOffId;
+    bench.tick();
+    bench.tick();
+    if (bench.last_out.prdata != kIdValue) return bench.fail("ID not shown after the first of two setup cycles");
+    bench.in.penable = true;
+    bench.tick();
+    if (bench.last_out.prdata != kIdValue) return bench.fail("ID not shown in the access phase");
+    // A setup phase abandoned: the next cycle still answers, the one after is quiet.
+    bench.in.penable = false;
+    bench.in.paddr = 0x054;
+    bench.tick();
+    bench.in.psel = false;
+    bench.tick();
+    if (!bench.last_out.pslverr || bench.last_out.prdata != 0) return bench.fail("PSLVERR missing after an unmapped setup");
+    bench.tick();
+    if (bench.last_out.pslverr || bench.last_out.prdata != 0) return bench.fail("answer in a cycle after no setup");
+    // A write's setup phase: PSLVERR on an unmapped offset, read data zero.
+    bench.in.psel = true;
+    bench.in.pwrite = true;
+    bench.in.paddr = 0x0C0;
+    bench.in.pwdata = 0xFFFFFFFFu;
+    bench.tick();
+    bench.in.penable = true;
+    bench.tick();
+    if (!bench.last_out.pslverr || bench.last_out.prdata != 0) return bench.fail("write to an unmapped offset");
+    bench.in = KiInputs();
+    core_busy(bench);
+    bench.tick();
+    if (bench.last_out.pslverr) return bench.fail("PSLVERR held after the access phase");
+    return !bench.failed();
+}
+
+// Statistics read back in the cycle right after the events that change them, after a clear
+// placed around a fetch, and while SUM, COUNT and the bins saturate. SUM and the bins are
+// read as the specification defines them in every cycle, so a read whose setup phase falls
+// in the cycle after a fetch must already include that fetch's latencies.
+struct StatsTally {
+    uint32_t cnt_max = 0;
+    uint32_t sum_max = 0;
+    uint32_t bin_width = 0;
+    uint64_t sum = 0;
+    uint64_t count = 0;
+    uint64_t hist[kBins] = {};
+    uint64_t line_count[kLines] = {};
+    uint32_t min_latency = 0;
+    uint32_t max_latency = 0;
+    uint32_t last = 0;
+
+    void clear() {
+        sum = 0;
+        count = 0;
+        for (auto& bin : hist) bin = 0;
+        for (auto& line : line_count) line = 0;
+        min_latency = cnt_max;
+        max_latency = 0;
+        last = 0;
+    }
+    // Bin b is the number of edges k * W, k = 1..7, at or below the latency.
+    int bin_of(uint32_t latency) const {
+        int bin = 0;
+        for (int edge = 1; edge < kBins; ++edge) bin += uint64_t(latency) >= uint64_t(edge) * bin_width;
+        return bin;
+    }
+    void answer(int line, uint32_t latency) {
+        sum += latency;
+        ++count;
+        ++hist[bin_of(latency)];
+        ++line_count[line];
+        min_latency = std::min(min_latency, latency);
+        max_latency = std::max(max_latency, latency);
+        last = latency;
+    }
+    uint32_t sat(uint64_t value) const { return static_cast<uint32_t>(std::min<uint64_t>(value, cnt_max)); }
+    uint32_t value(uint32_t offset) const {
+        if (offset == kOffSum) return static_cast<uint32_t>(std::min<uint64_t>(sum, sum_max));
+        if (offset == kOffCount) return sat(count);
+        if (offset == kOffMin) return min_latency;
+        if (offset == kOffMax) return max_latency;
+        if (offset == kOffLast) return last;
+        if (offset >= kOffHistBase && offset < kOffLineBase) return sat(hist[(offset - kOffHistBase) / 4]);
+        return sat(line_count[(offset - kOffLineBase) / 8]);
+    }
+};
+
+bool test_stats_read_timing(Bench& bench) {
+    const KiParams& params = bench.params;
+    const uint32_t cnt_max = params.cnt_max();
+    const uint32_t width = 2;
+    start(bench, cnt_max, cnt_max, width);
+    StatsTally tally;
+    tally.cnt_max = cnt_max;
+    tally.sum_max = params.sum_max();
+    tally.bin_width = width;
+    tally.clear();
+    std::mt19937_64 rng(23);
+    const uint32_t all_lines = (1u << params.irq_w) - 1;
+    uint64_t checked_after_fetch = 0;
+    uint64_t checked_after_clear = 0;
+    uint64_t saturated_reads = 0;
+    auto check = [&](uint32_t offset, const char* what) {
+        const uint32_t want = tally.value(offset);
+        if (!bench.expect(offset, want, what)) return false;
+        if ((offset == kOffSum && want == tally.sum_max) ||
+            (offset >= kOffHistBase && offset < kOffLineBase && want == cnt_max)) {
+            ++saturated_reads;
+        }
+        return true;
+    };
+    // The lines of `lines` rise, one fetch answers them `latency` cycles later, and `offset`
+    // is read with its setup phase in the cycle right after that fetch; then the lines fall.
+    auto round_trip = [&](uint32_t lines, uint32_t latency, uint32_t offset, const char* what) {
+        bench.in.irq = lines;
+        bench.run(latency);
+        fetch(bench);
+        for (int line = 0; line < params.irq_w; ++line) {
+            if (lines & (1u << line)) tally.answer(line, latency);
+        }
+        if (!check(offset, what)) return false;
+        ++checked_after_fetch;
+        bench.in.irq = 0;
+        bench.tick();
+        return !bench.failed();
+    };
+    // A clear placed around a fetch, then reads right after it.
+    auto clear_around_fetch = [&](uint32_t lines, int placement, uint32_t offset) {
+        bench.in.irq = lines;
+        const uint64_t rise = bench.cycle;
+        bench.run(3);
+        if (placement == 0) fetch(bench);   // before the write: recorded, then cleared
+        bench.in.psel = true;
+        bench.in.penable = false;
+        bench.in.pwrite = true;
+        bench.in.paddr = kOffCmd;
+        bench.in.pwdata = kCmdClearStats;
+        if (placement == 1) {
+            fetch(bench);   // the write's setup phase: recorded, cleared at the next edge
+        } else {
+            bench.tick();
+        }
+        bench.in.penable = true;
+        if (placement == 2) {
+            fetch(bench);   // the write's access phase: the clear wins, nothing recorded
+        } else {
+            bench.tick();
+        }
+        bench.in.psel = false;
+        bench.in.penable = false;
+        bench.in.pwrite = false;
+        tally.clear();
+        if (placement == 3) {
+            // A fetch in the setup cycle of the first read after the clear: not visible in
+            // that read, visible in the next.
+            bench.in.psel = true;
+            bench.in.penable = false;
+            bench.in.paddr = kOffSum;
+            const uint64_t answer = fetch(bench);
+            bench.in.penable = true;
+            bench.tick();
+            bench.in.psel = false;
+            bench.in.penable = false;
+            if (bench.failed()) return false;
+            if (bench.last_out.prdata != 0) return bench.fail("SUM read in the cycle of a fetch after a clear not zero");
+            for (int line = 0; line < params.irq_w; ++line) {
+                if (lines & (1u << line)) tally.answer(line, uint32_t(answer - rise));
+            }
+            if (!check(kOffSum, "SUM after a clear and a fetch")) return false;
+            if (!check(kOffCount, "COUNT after a clear and a fetch")) return false;
+        } else {
+            if (!check(offset, "read in the cycle after a clear")) return false;
+            if (!check(kOffSum, "SUM after a clear")) return false;
+            if (!check(off_hist(tally.bin_of(3)), "HIST after a clear")) return false;
+        }
+        ++checked_after_clear;
+        bench.in.irq = 0;
+        bench.tick();
+        return !bench.failed();
+    };
+
+    // Random lines and latencies, every register of the rotation read right after a fetch,
+    // a clear in each of its placements every tenth round.
+    std::vector<uint32_t> rotation = {kOffSum, kOffCount, kOffMin, kOffMax, kOffLast};
+    for (int bin = 0; bin < kBins; ++bin) rotation.push_back(off_hist(bin));
+    for (int line = 0; line < params.irq_w; ++line) rotation.push_back(off_line_count(line));
+    const uint32_t longest = std::min<uint32_t>(cnt_max, 3 * width * kBins);
+    for (uint32_t round = 0; round < 240 && !bench.failed(); ++round) {
+        uint32_t lines = static_cast<uint32_t>(rng()) & all_lines;
+        if (lines == 0) lines = 1;
+        const uint32_t latency = 1 + static_cast<uint32_t>(rng() % longest);
+        if (!round_trip(lines, latency, rotation[round % rotation.size()], "read in the cycle after a fetch")) {
+            return false;
+        }
+        if (round % 10 == 9) {
+            if (!clear_around_fetch(lines, static_cast<int>((round / 10) % 4), rotation[(round / 10) % rotation.size()])) {
+                return false;
+            }
+        }
+    }
+    // Saturation (builds with short counters): every line answered at CNT_MAX in every round.
+    // SUM is read after every fetch up to and past its saturation; then, after a clear, the
+    // open bin and COUNT up to and past theirs.
+    if (cnt_max <= 255) {
+        bench.write(kOffCmd, kCmdClearStats);
+        tally.clear();
+        const uint32_t per_round = cnt_max * params.irq_w;
+        const uint32_t sum_rounds = tally.sum_max / per_round + 4;
+        for (uint32_t round = 0; round < sum_rounds && !bench.failed(); ++round) {
+            if (!round_trip(all_lines, cnt_max, kOffSum, "SUM in the cycle after a fetch, saturating")) return false;
+        }
+        bench.write(kOffCmd, kCmdClearStats);
+        tally.clear();
+        const uint32_t bin_rounds = cnt_max / params.irq_w + 3;
+        for (uint32_t round = 0; round < 2 * bin_rounds && !bench.failed(); ++round) {
+            const uint32_t offset = round < bin_rounds ? off_hist(tally.bin_of(cnt_max)) : kOffCount;
+            if (round == bin_rounds) {
+                bench.write(kOffCmd, kCmdClearStats);
+                tally.clear();
+            }
+            if (!round_trip(all_lines, cnt_max, offset, "HIST or COUNT in the cycle after a fetch, saturating")) {
+                return false;
+            }
+        }
+        if (saturated_reads == 0) return bench.fail("no read at saturation");
+    }
+    std::printf("FIGURE %-44s %12llu %-10s PASS\n", "reads in the cycle after a fetch",
+                static_cast<unsigned long long>(checked_after_fetch), "count");
+    std::printf("FIGURE %-44s %12llu %-10s PASS\n", "reads right after a clear",
+                static_cast<unsigned long long>(checked_after_clear), "count");
+    std::printf("FIGURE %-44s %12llu %-10s PASS\n", "SUM or HIST reads at saturation",
+                static_cast<unsigned long long>(saturated_reads), "count");
+    return !bench.failed();
+}
+
 // Random stimulus on every input, random register traffic and resets; the model decides.
 bool test_random(Bench& bench, uint64_t seed, uint64_t cycles) {
     std::mt19937_64 rng(seed);
@@ -675,6 +973,9 @@ std::vector<TestCase> test_cases() {
         {"irq_histogram", test_histogram, !small},
         {"irq_saturation", test_saturation, small},
         {"irq_reset_in_operation", test_reset_in_operation, true},
+        {"irq_stats_read_timing", test_stats_read_timing, true},
+        {"irq_alarm_mixed_kinds", test_alarm_mixed_kinds, params.irq_w >= 2},
+        {"irq_apb_sequences", test_apb_sequences, true},
         {"irq_random_1", [](Bench& bench) { return test_random(bench, 1, 300000); }, true},
         {"irq_random_2", [](Bench& bench) { return test_random(bench, 2, 300000); }, true},
         {"irq_gcd_zero_wait",

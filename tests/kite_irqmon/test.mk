@@ -5,6 +5,8 @@ KI_RTL_LIST := rtl/kite_irqmon/kite_irqmon.f
 KI_SVA_LIST := rtl/kite_irqmon/sva/kite_irqmon_sva.f
 KI_RTL := $(shell cat $(KI_RTL_LIST) 2>/dev/null)
 KI_SVA := $(shell cat $(KI_SVA_LIST) 2>/dev/null)
+# Test probe, bound into the design: hands the line monitors' events to the system runs.
+KI_PROBE := tests/kite_irqmon/ki_probe.sv
 KI_CPP := tests/kite_irqmon/ki_model.cpp tests/kite_irqmon/ki_system.cpp tests/kite_irqmon/ki_tests.cpp \
 	tests/top/mips_iss.cpp
 KI_HDRS := $(wildcard tests/kite_irqmon/*.h) tests/top/mips_iss.h
@@ -29,11 +31,11 @@ KI_PARAMS_small := IRQ_W=3 CNT_W=4 ADDR_W=12 VECTOR_ADDR=5
 
 define KI_BUILD_RULE
 $(BUILD)/kite_irqmon/$(1)/Vkite_irqmon: $(KI_RTL_LIST) $(KI_SVA_LIST) $(KI_RTL) $(KI_SVA) rtl/kite_irqmon/ki_defs.vh \
-		$(KI_CPP) $(KI_HDRS)
+		$(KI_PROBE) $(KI_CPP) $(KI_HDRS)
 	@mkdir -p $(BUILD)/kite_irqmon/$(1)
 	$(VERILATOR) $(VL_SIM_FLAGS) $(BUILD)/kite_irqmon/$(1) --top-module kite_irqmon -o Vkite_irqmon \
 		-Irtl/kite_irqmon -Irtl/common $(addprefix -G,$(KI_PARAMS_$(1))) \
-		$(addprefix -CFLAGS -DKI_,$(KI_PARAMS_$(1))) $(KI_CFLAGS) $(KI_RTL) $(KI_SVA) $(KI_CPP)
+		$(addprefix -CFLAGS -DKI_,$(KI_PARAMS_$(1))) $(KI_CFLAGS) $(KI_RTL) $(KI_SVA) $(KI_PROBE) $(KI_CPP)
 endef
 $(foreach build,$(KI_BUILDS),$(eval $(call KI_BUILD_RULE,$(build))))
 
