@@ -732,7 +732,18 @@ counters saturate within a short test.
        10,000 interrupts, each latency and service time equal to the
        harness's own event log; register reads against the log; histogram
        total equal to COUNT; the alarm status set in each read window with a
-       latency above THRESHOLD and clear in each without
+       latency above THRESHOLD and clear in each without; the line monitors'
+       events and the alarm events (taken from the design through a bound
+       test probe) equal to the event log in every cycle
+   * - ``irq_stats_read_timing``
+     - statistics, every bin and LINE_COUNT read in the cycle after a fetch;
+       a clear before, in either phase of its write and before a fetch in the
+       next read's setup; SUM and the open bin across saturation
+   * - ``irq_alarm_mixed_kinds``
+     - both alarm kinds in one cycle, the record from line 0 with its kind
+   * - ``irq_apb_sequences``
+     - an access without a setup phase writes, held and abandoned setup
+       phases, PSLVERR on an unmapped write
    * - ``irq_gcd_masked``
      - the same with every line masked at the controller: unanswered lines
    * - ``irq_param_checks``
