@@ -170,13 +170,15 @@ def mutant_job(root, row, timeout, test_timeout):
     return row, unit, top, f"logs {work}/unit.log, top.log{moved}", time.monotonic() - start
 
 
-def baseline_job(root, targets, timeout, test_timeout):
+def baseline_unit_job(work, target, timeout):
+    return run_unit(work, [target], work / f"{target}.log", timeout)
+
+
+def baseline_top_job(work, timeout, test_timeout):
+    # A copy of its own: a unit target such as test-top builds the same binary.
     start = time.monotonic()
-    work = root / "m00"
-    copy_tree(root / "source", work)
-    units = {target: run_unit(work, [target], work / f"{target}.log", timeout) for target in targets}
-    top = run_top(work, work / "top.log", timeout, test_timeout)
-    return units, top, time.monotonic() - start
+    copy_tree(work.parent / "source", work)
+    return run_top(work, work / "top.log", timeout, test_timeout), time.monotonic() - start
 
 
 def proof_job(root, row, timeout):
@@ -216,15 +218,24 @@ def main():
     # One snapshot of the tree at the start, so that every copy sees the same RTL and tests.
     copy_tree(Path.cwd(), root / "source")
 
+    baseline = root / "m00"
+    copy_tree(root / "source", baseline)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        base_future = pool.submit(baseline_job, root, targets, args.timeout, args.test_timeout)
-        futures = [pool.submit(mutant_job, root, row, args.timeout, args.test_timeout) for row in rows]
-        units, top, seconds = base_future.result()
-        for target, verdict in units.items():
-            print(f"unmutated {target}: {verdict}; log {root / 'm00' / (target + '.log')}", flush=True)
+        # The unmutated runs first, one job per unit target, so they do not hold up the end.
+        top_future = pool.submit(baseline_top_job, root / "m00top", args.timeout, args.test_timeout)
+        unit_futures = {target: pool.submit(baseline_unit_job, baseline, target, args.timeout) for target in targets}
+        # Mutants whose unit test is the whole top-level target are the longest: they start first.
+        order = sorted(range(len(rows)), key=lambda index: "test-top" not in rows[index]["unit_test"].split(","))
+        started_futures = {index: pool.submit(mutant_job, root, rows[index], args.timeout, args.test_timeout)
+                           for index in order}
+        futures = [started_futures[index] for index in range(len(rows))]
+        for target, future in unit_futures.items():
+            verdict = future.result()
+            print(f"unmutated {target}: {verdict}; log {baseline / (target + '.log')}", flush=True)
             if verdict != "pass":
                 failures.append(f"the unmutated copy does not pass {target}: {verdict}")
-        print(f"unmutated top-level harness: {top}; log {root / 'm00' / 'top.log'} ({seconds:.0f} s)", flush=True)
+        top, seconds = top_future.result()
+        print(f"unmutated top-level harness: {top}; log {root / 'm00top' / 'top.log'} ({seconds:.0f} s)", flush=True)
         if not top.startswith("pass"):
             failures.append(f"the unmutated copy does not pass the top-level harness: {top}")
         results = [future.result() for future in futures]

@@ -1864,6 +1864,76 @@ bool regs_identity() {
     return true;
 }
 
+// ---------------------------------------------------------------------------
+// Cases that kill drawn RTL mutants missed by the cases above (tests/mutants/).
+
+// A MAX_WAIT write in the cycle a record completes: the write acts first, then the record's
+// wait ("Fault logger"), so the register ends with that record's wait even when it is below
+// the longest wait seen before the clear.
+bool max_wait_clear_with_record() {
+    Bench bench("max_wait_clear_with_record", 70);
+    auto* core = new DirectedCore();
+    bench.core.reset(core);
+    if (!reset_for(bench, 2) || !bench.run(3)) return false;
+    const KgParams params = bench.params;
+    const uint32_t first_word = spare_word(params);
+    const uint32_t second_word = first_word + 1;
+    const uint64_t first_wait = 6;
+    // First access: granted after first_wait un-granted cycles, the longest wait so far.
+    auto script = std::make_shared<GrantScript>();
+    script->watch_addr = first_word;
+    script->grant_at = first_wait;
+    script->bench = &bench;
+    // Second access: held until the register cycle of the MAX_WAIT write, then granted.
+    auto release = std::make_shared<bool>(false);
+    auto holding = std::make_shared<bool>(false);
+    bench.grant_hook = [script, release, holding, second_word](const KgOutputs& first) {
+        if (*holding && first.mem_req && first.mem_addr == second_word) return *release ? 1 : 0;
+        return (*script)(first);
+    };
+    DirectedAccess access;
+    access.req = {true, first_word, 0, 0};
+    core->queue.push_back(access);
+    if (!bench.run_until(first_wait + 20, [&] { return core->empty(); }) || !bench.run(3)) return false;
+    uint32_t max_wait = 0xFFFFFFFFu;
+    bench.dbg.queue.push_back(dbg_access(reg_addr(params, kRegMaxWait), 0, 0,
+                                         [&](uint32_t rdata, int) { max_wait = rdata; }));
+    if (!drain_dbg(bench)) return false;
+    if (max_wait != first_wait) return bench.fail("MAX_WAIT does not hold the first access's wait");
+
+    *holding = true;
+    access.req = {true, second_word, 0, 0};
+    core->queue.push_back(access);
+    int64_t first_cycle = -1;
+    int64_t grant_cycle = -1;
+    bool write_queued = false;
+    for (uint64_t i = 0; i < 40 && grant_cycle < 0; ++i) {
+        if (!bench.step()) return false;
+        const bool on_port = bench.out.mem_req && bench.out.mem_addr == second_word;
+        if (on_port && first_cycle < 0) first_cycle = int64_t(bench.cycle);
+        if (on_port && bench.out.core_grant) grant_cycle = int64_t(bench.cycle);
+        if (on_port && !write_queued) {
+            bench.dbg.queue.push_back(dbg_access(reg_addr(params, kRegMaxWait), 0xF, 0));
+            write_queued = true;
+        }
+        // Accepted in this cycle: the register write acts in the next, with the grant.
+        if (bench.in.dbg_req && bench.out.dbg_grant) *release = true;
+    }
+    if (grant_cycle < 0) return bench.fail("the held access was not granted in the register cycle of the write");
+    const uint64_t second_wait = uint64_t(grant_cycle - first_cycle);
+    if (second_wait < 1 || second_wait > first_wait) return bench.fail("the held access's wait is outside 1..first wait");
+    *holding = false;
+    if (!drain_dbg(bench)) return false;
+    max_wait = 0xFFFFFFFFu;
+    bench.dbg.queue.push_back(dbg_access(reg_addr(params, kRegMaxWait), 0, 0,
+                                         [&](uint32_t rdata, int) { max_wait = rdata; }));
+    if (!drain_dbg(bench)) return false;
+    std::printf("  MAX_WAIT cleared in the completion cycle of a record with wait %llu (longest before %llu): reads %u\n",
+                static_cast<unsigned long long>(second_wait), static_cast<unsigned long long>(first_wait), max_wait);
+    if (max_wait != second_wait) return bench.fail("MAX_WAIT after a clear lost the wait of the record completing with it");
+    return bench.check_shadow();
+}
+
 struct TestCase {
     const char* name;
     std::function<bool()> run;
@@ -1933,6 +2003,8 @@ std::vector<TestCase> all_tests() {
         {"boot_done_arming", [] { return boot_done_arming(); }, kBuildDefault | kBuildProtect | kBuildSmall},
         // Small build: random traffic for at least 100,000 cycles against the model.
         {"random_small", [] { return random_core("random_small", 50000, 20000, true); }, kBuildSmall},
+        // Cases added for the mutant table.
+        {"max_wait_clear_with_record", [] { return max_wait_clear_with_record(); }, kBuildDefault},
     };
     return tests;
 }
