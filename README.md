@@ -147,7 +147,7 @@ and environment; `kite_lockstep` at its default `DELAY` 2, and at `DELAY` 0 with
 | block | setup worst slack, slow / fast | feed-through path, slow (budget 8 ns) | cells, flops |
 |---|---|---|---|
 | `kite_scrub` | +3.467 ns / +6.375 ns | 4.151 ns | 2,594, 347 |
-| `kite_jtag` (TCK 80 ns) | +9.542 ns / +12.182 ns | none | 1,073, 312 |
+| `kite_jtag` (TCK 80 ns; crossing paths bounded at 10 ns) | +7.372 ns / +9.276 ns | none | 1,152, 315 |
 | `kite_lockstep`, `DELAY` 2 | +3.458 ns / +6.340 ns | 4.292 ns | 1,624, 395 |
 | `kite_lockstep`, `DELAY` 0 | +3.642 ns / +6.494 ns | 4.108 ns | 1,227, 175 |
 | `kite_irqmon` | +5.008 ns / +11.144 ns | none | 7,144, 703 |
@@ -182,17 +182,17 @@ through reset (Icarus Verilog). It is a release step, outside CI;
 `make pnr-check`, `make pnr-gate-top` and `make pnr-gate-x` rerun the checks on
 an existing layout.
 
-Figures of `make pnr` on the current RTL (one call, 34 minutes on a shared
-8-core machine; passed):
+Figures of `make pnr` on the release 1.0 RTL, with the constraints above (one
+call, 46 minutes on a shared 8-core machine; passed):
 
 | check | figure |
 |---|---|
 | router DRC violations, unrouted nets, ports without a delay | 0, 0, 0 |
-| setup worst slack at 20 ns, slow / fast corner | +0.856 ns / +5.744 ns |
-| hold worst slack, slow / fast corner | +0.855 ns / +0.275 ns |
-| combinational core path (budget 8 ns), slow / fast | 7.144 ns / 2.256 ns, ending at `m_mem_we` |
-| cells after routing, flops | 7,226 (target well under 15,000), 3,390 |
-| logic cell area, die area | 148,903 um2, 332,871 um2 |
+| setup worst slack at 20 ns, slow / fast corner | +0.337 ns / +5.349 ns |
+| hold worst slack, slow / fast corner | +0.761 ns / +0.175 ns |
+| combinational core path (budget 8 ns, less 0.25 ns setup uncertainty), slow / fast | 7.413 ns / 2.401 ns, ending at `m_mem_we` |
+| cells after routing, flops | 7,420 (target well under 15,000), 3,422 |
+| logic cell area, die area | 151,216 um2, 338,067 um2 |
 | routed netlist in the top-level harness (`gcd_dbg_latrand`), and from X through reset | pass, pass |
 
 Tools: Verilator 5.052 (with `verilator_coverage`), slang, Yosys with
