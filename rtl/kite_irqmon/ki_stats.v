@@ -196,8 +196,9 @@ module ki_stats #(
 
   // The line whose value becomes the new minimum or maximum. Every comparison is between
   // registered values (the lines' wait or service counts and the statistic), so the events,
-  // which depend on this cycle's inputs, only gate the result: line i wins if it has an event, beats the statistic
-  // and beats every other line with an event (ties go to the lowest-numbered line).
+  // which depend on this cycle's inputs, only gate the result: line i wins if it has an
+  // event, beats the statistic and beats every other line with an event (ties go to the
+  // lowest-numbered line).
   function [IRQ_W-1:0] extreme_wins;
     input [IRQ_W*CNT_W-1:0] values;
     input [IRQ_W-1:0] valid;
