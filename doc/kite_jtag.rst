@@ -57,22 +57,27 @@ Block diagram
                |                                                  |   kj_clk_master (FSM, m_dbg_* registers,
                |                                                  |     response registers)  --> m_dbg_req/addr/we/wdata
                | ack_sync <-- kj_tck_sync2 <---------------------(3)-- ack                       <-- m_dbg_grant
-               | resp_rdata, resp_code, resp_lost (held) <-------(4)-- response registers        <-- m_dbg_rvalid/rdata/rresp
+               | lost_sync <- kj_tck_sync2 <---------------------(4)-- lost                      <-- m_dbg_rvalid/rdata/rresp
+               | resp_rdata, resp_code (held) <------------------(5)-- response registers
                v                                                  |                              --> busy
    tdo, tdo_oe <-- falling-edge flops in kite_jtag               |
 
-Four signal groups cross between the domains, and only these:
+Five signal groups cross between the domains, and only these:
 
 1. ``req_level``, one bit, through ``kj_sync2`` (two ``clk`` flops);
 2. the request payload ``req_addr``, ``req_we``, ``req_wdata``: not
    synchronized, held stable by the ``tck`` side from before ``req_level``
    rises until the handshake has returned to idle, and sampled by the ``clk``
    side only after it has seen ``req_level`` high through its synchronizer;
-3. ``ack``, one bit, through ``kj_tck_sync2`` (two ``tck`` flops);
-4. the response ``resp_rdata``, ``resp_code``, ``resp_lost``: not synchronized,
-   written by the ``clk`` side only while ``ack`` is low and before it raises
-   ``ack``, and sampled by the ``tck`` side only while it sees ``ack`` high
-   through its synchronizer.
+3. ``ack``, one bit, through ``kj_tck_sync2`` (two ``tck`` flops): "the
+   response registers hold the answer to the request you announce";
+4. ``lost``, one bit, through its own ``kj_tck_sync2``: "the request you
+   announce is lost" (raised only after a reset of the ``clk`` side, and
+   carrying no data);
+5. the response ``resp_rdata``, ``resp_code``: not synchronized, written by the
+   ``clk`` side only at the edge that raises ``ack`` for a request it issued
+   since its last reset, and sampled by the ``tck`` side only while it sees
+   ``ack`` high through its synchronizer.
 
 No other signal passes between the domains. ``trst_n`` enters only through
 ``kj_reset_sync``.
@@ -541,10 +546,11 @@ registers), in this order on each edge:
    flags clear except ``tap_reset`` set, count zero. Nothing else happens on
    that edge.
 2. *Response*: if ``req_level`` and ``ack_sync`` are both high, the response is
-   taken: ``req_level`` falls; with ``resp_lost`` low ``state`` becomes DONE with
-   ``resp_code`` and ``resp_rdata``, ``count`` increments, and a non-OKAY code
-   sets ``error`` and ``error_code``; with ``resp_lost`` high ``state`` becomes
-   LOST (code and data zero) and ``lost`` sets.
+   taken: ``req_level`` falls, ``state`` becomes DONE with ``resp_code`` and
+   ``resp_rdata``, ``count`` increments, and a non-OKAY code sets ``error`` and
+   ``error_code``. Otherwise, if ``req_level`` and ``lost_sync`` are both high,
+   the access is taken as lost: ``req_level`` falls, ``state`` becomes LOST
+   (code and data zero) and ``lost`` sets.
 3. *STREAM capture*: in Capture-DR with instruction STREAM, if ``state`` is
    BUSY after step 2, ``overrun`` sets.
 4. *Update*: in Update-DR, for STATUS the clears of the shifted value; for an
@@ -555,8 +561,10 @@ registers), in this order on each edge:
      neither the previous access nor the template;
    * otherwise launched: payload loaded, ``req_level`` rises, ``state`` BUSY.
 
-*In flight* (the ``tck`` view, STATUS ``busy``): ``req_level`` high or
-``ack_sync`` high. It lasts from the launch until the handshake has returned to
+*In flight* (the ``tck`` view, STATUS ``busy``): ``req_level``, ``ack_sync``
+or ``lost_sync`` high, or an answer taken at the previous falling edge (a
+one-cycle *answer-taken* flag, reset with the holder; see "Reset in
+mid-access" for why). It lasts from the launch until the handshake has returned to
 idle, about two ``tck`` cycles after the response has been taken. The STREAM
 capture rule of step 3 looks at ``state`` BUSY, the shorter *pending* interval
 from the launch to the taking of the response.
@@ -594,22 +602,30 @@ Four-phase, levels only:
 
 * The ``tck`` side loads the payload and raises ``req_level`` on the same
   falling edge (the launch) and keeps both until it takes the response; it
-  launches again only when ``ack_sync`` is low (not in flight).
+  launches again only when ``ack_sync`` and ``lost_sync`` are low (not in
+  flight).
 * ``kj_clk_master`` (``clk`` side), in IDLE, sees ``req_sync`` high, copies the
   payload into the ``m_dbg_*`` registers and raises ``m_dbg_req`` at the same
-  edge; after the grant it waits for the response, writes ``resp_rdata``,
-  ``resp_code`` (``m_dbg_rdata``, ``m_dbg_rresp``) and ``resp_lost`` = 0 and
-  raises ``ack`` at the same edge; it lowers ``ack`` when it sees ``req_sync``
+  edge; after the grant it waits for the response, writes ``resp_rdata`` and
+  ``resp_code`` (``m_dbg_rdata``, ``m_dbg_rresp``) and raises ``ack`` at the
+  same edge; it lowers ``ack`` when it sees ``req_sync``
   low, and only then returns to IDLE.
 * The ``tck`` side takes the response on the falling edge after ``ack_sync`` is
   high (step 2 above) and lowers ``req_level``.
 
 Stability rules: the payload changes only at a launch, which happens only when
-``req_level`` and ``ack_sync`` are low (so the ``clk`` side is in IDLE and not
-looking at it); the response registers change only while ``ack`` is low, at the
-edge that raises ``ack`` or (for the LOST answer) at the same kind of edge, and
-are data registers without reset, so a reset of the ``clk`` side does not change
-them while the ``tck`` side may still see an old ``ack`` high.
+``req_level``, ``ack_sync`` and ``lost_sync`` are low (so the ``clk`` side is in
+IDLE and not looking at it). The response registers are data registers without
+reset and change only at the edge that raises ``ack`` for a request issued since
+the last reset of the ``clk`` side. That request was launched while the ``tck``
+side saw neither ``ack`` nor ``lost`` (so no old ``ack`` is in its
+synchronizer), and ``ack`` has been low since, so the ``tck`` side is not
+sampling them then. A reset of the ``clk`` side lowers ``ack`` but leaves the
+registers as they are: a ``tck`` side whose synchronizer still shows the old
+``ack`` takes the old, complete answer. A request the ``clk`` side cannot vouch
+for after its reset is answered on the ``lost`` line, which carries no data, so
+the response registers are never rewritten while the ``tck`` side may take
+them.
 
 Synchronizers and latency
 -------------------------
@@ -637,7 +653,10 @@ each. With the launch at time 0 on a falling ``tck`` edge, a ``clk`` period
      - 2 to 4 *C* to lower ``ack``, then 2 to 3 *T*
 
 Worst case, launch to ``ack`` high: 4 + *L* + 1 = *L* + 5 ``clk`` cycles, 8 for
-the guard.
+the guard, plus the wire and logic delay of the two synchronizer inputs
+(``req_level`` into the ``clk`` side, ``ack`` into the ``tck`` side), which the
+constraints bound to half a ``clk`` period each (section "Timing and
+implementation"): *L* + 6 cycles in all, 9 for the guard.
 
 TCK limits: period at least 4 ``clk`` periods (12.5 MHz at ``clk`` = 50 MHz),
 high and low times at least 2 ``clk`` periods each, any phase to ``clk``.
@@ -669,18 +688,35 @@ is issued twice (replay). An access in flight at a reset is reported to the
 host as lost.
 
 ``kj_clk_master`` states (``KJ_MST_*``): FLUSH, RESYNC, IDLE, ISSUE, WAIT_RESP,
-ACK.
+ACK, LOST.
 
 * After ``rst`` the master is in FLUSH for ``KJ_FLUSH_CYCLES`` = 16 cycles,
-  with ``m_dbg_req`` and ``ack`` low. 16 cycles cover the synchronizer depth on
-  the ``clk`` side (so it then sees the level the ``tck`` side really drives)
-  and the ``tck`` side's view of an ``ack`` that the reset lowered (at most 3.5
-  *T* = 14 *C* at *T* = 4 *C*), so the response registers are never rewritten
-  while the ``tck`` side may still take them.
+  with ``m_dbg_req``, ``ack`` and ``lost`` low. 16 cycles are more than the
+  synchronizer depth on the ``clk`` side (3 cycles at most), so RESYNC then
+  sees the level the ``tck`` side really drives.
 * RESYNC, one cycle: ``req_sync`` high means a request is waiting whose fate
-  the master has forgotten (it may have been issued before the reset): it is
-  answered LOST, without any bus access (``resp_lost`` = 1, ``resp_code`` and
-  ``resp_rdata`` zero, ``ack`` rises, then ACK). ``req_sync`` low: IDLE.
+  the master has forgotten (it may have been issued, and even answered, before
+  the reset): ``lost`` rises, without any bus access and without touching the
+  response registers, and the master goes to LOST. ``req_sync`` low: IDLE.
+* LOST: the master lowers ``lost`` when it sees ``req_sync`` low, and only then
+  returns to IDLE. The ``tck`` side takes the access as lost, or, if its
+  synchronizer still showed the ``ack`` that the reset lowered, takes the old
+  answer that is still in the response registers (DONE); either way it lowers
+  ``req_level`` once, and it launches nothing new until it sees both ``ack``
+  and ``lost`` low. A TCK that runs slowly or stops at any point leaves this
+  correct: the ``tck`` side acts on the levels only at its own edges.
+* RESYNC may still see a request that the ``tck`` side has just answered (the
+  ``clk`` side's view of ``req_level`` lags by up to 3.5 *C*), and then raises
+  ``lost`` for a request that no longer waits. That pulse starts no earlier
+  than the take at falling edge *f* and ends by *f* + 5 *C* (LOST lowers it as
+  soon as ``req_sync`` shows the fall), 5.5 *C* at the first synchronizer flop
+  with the constrained crossing delay. With TCK high and low times of at least
+  2 *C*, only the first rising edge after *f* (at *f* + 2 *C* or later) can
+  catch it, and the second (at *f* + 6 *C* or later) shows it as ``lost_sync``.
+  The holder therefore counts the ``tck`` cycle after a take as in flight (the
+  answer-taken flag): the earliest launch after a take is at the second falling
+  edge, which sees such a pulse and waits for it to pass, so it can never
+  answer the next access.
 * A ``tck``-side reset lowers ``req_level`` at once. A master in ISSUE or
   WAIT_RESP that sees ``req_sync`` low marks the access abandoned: it still
   completes it (the request stays until granted, the response is taken) and
@@ -712,8 +748,8 @@ ACK.
    * - ``rst``
      - ACK, response not yet taken
      - performed once
-     - DONE if the ``tck`` side took the response before ``ack`` fell, else
-       LOST
+     - DONE if the ``tck`` side's synchronizer had caught ``ack`` (it then
+       takes the unchanged response, however late), else LOST
    * - TRST* or Test-Logic-Reset
      - any
      - at most once (performed if the master had seen the request)
@@ -738,17 +774,21 @@ Derivation. The launch is the falling edge in Update-DR, at time 0. The next
 STREAM capture is the rising edge leaving Capture-DR, at *t*\ :sub:`low` +
 (*N* + 2) *T*, where *t*\ :sub:`low` is the remaining low time of that cycle;
 the holder must have taken the response at the falling edge before it, which
-needs ``ack`` high before the rising edge at *t*\ :sub:`low` + *N* *T* (two
-synchronizer edges, then a falling edge). ``ack`` is high at the latest *L* + 5
-``clk`` cycles after the launch. So the condition is
+needs ``ack`` at the first ``tck`` synchronizer flop before the rising edge at
+*t*\ :sub:`low` + *N* *T* (two synchronizer edges, then a falling edge). It is
+there at the latest *L* + 6 ``clk`` cycles after the launch (section
+"Synchronizers and latency", with the synchronizer inputs' delays as the
+constraints bound them). So the condition is
 
-   (*L* + 5) *C* < *t*\ :sub:`low` + *N* *T*
+   (*L* + 6) *C* < *t*\ :sub:`low` + *N* *T*
 
-With the guard's *L* = 3, *T* = 4 *C* and *t*\ :sub:`low` = 2 *C*: 8 *C* <
-2 *C* + 4 *N* *C*, so *N* = 2 holds with 2 ``clk`` cycles (40 ns) of margin,
+With the guard's *L* = 3, *T* = 4 *C* and *t*\ :sub:`low` = 2 *C*: 9 *C* <
+2 *C* + 4 *N* *C*, so *N* = 2 holds with one ``clk`` cycle (20 ns) of margin,
 enough that the first ``tck`` synchronizer flop never sees ``ack`` change near
-its edge, and *N* = 1 fails (8 *C* is not below 6 *C*). *N* = 2 also covers a
-port answering in *L* = 4. Slower TCK only adds margin.
+its edge, and *N* = 1 fails (9 *C* is not below 6 *C*). A port answering in
+*L* = 4 meets the rule only when the synchronizer inputs' delays stay below
+the bound by one ``clk`` cycle in total (the simulation has no such delay);
+slower TCK only adds margin.
 
 Words per second at TCK = 12.5 MHz with *N* = 2: 12.5 MHz / 44 = **284,090
 words/s** (one 32-bit word every 3.52 us). A host with *N* = 0 at ``clk``/4
@@ -782,7 +822,7 @@ in). BYPASS and IDCODE are inside.
 
 ``kj_tck_req`` (``ADDR_W``): ``tck``, ``tap_rst``, ``test_logic_reset``,
 ``capture_dr``, ``update_dr``, ``instruction`` [5], ``dr_value`` [68],
-``ack_sync``, ``resp_rdata`` [32], ``resp_code`` [2], ``resp_lost``; outputs
+``ack_sync``, ``lost_sync``, ``resp_rdata`` [32], ``resp_code`` [2]; outputs
 ``req_level``, ``req_addr`` [AW], ``req_we`` [4], ``req_wdata`` [32],
 ``cap_access`` [68], ``cap_stream`` [38], ``cap_status`` [24]. All its flops
 are on the falling edge.
@@ -797,13 +837,14 @@ rising-edge flops, asynchronous reset to 0).
 [AW], ``req_we`` [4], ``req_wdata`` [32], ``m_dbg_grant``, ``m_dbg_rvalid``,
 ``m_dbg_rdata`` [32], ``m_dbg_rresp`` [2]; outputs ``m_dbg_req``,
 ``m_dbg_addr`` [AW], ``m_dbg_we`` [4], ``m_dbg_wdata`` [32], ``ack``,
-``resp_rdata`` [32], ``resp_code`` [2], ``resp_lost``, ``busy``.
+``lost``, ``resp_rdata`` [32], ``resp_code`` [2], ``busy``.
 
 ``kite_jtag`` (``IDCODE``, ``ADDR_W``): the parameter checks, the instances
 and the two falling-edge flops of ``tdo`` and ``tdo_oe``. Instance names (the
 bound checkers refer to them): ``u_reset_sync``, ``u_tap``, ``u_ir``, ``u_dr``,
-``u_tck_req``, ``u_sync_req``, ``u_sync_ack``, ``u_master``. Top-level nets:
-``tap_rst``, ``req_level``, ``req_sync``, ``ack``, ``ack_sync``.
+``u_tck_req``, ``u_sync_req``, ``u_sync_ack``, ``u_sync_lost``, ``u_master``.
+Top-level nets: ``tap_rst``, ``req_level``, ``req_sync``, ``ack``, ``ack_sync``,
+``lost``, ``lost_sync``.
 
 The file list ``rtl/kite_jtag/kite_jtag.f`` names these files, leaves first;
 the block uses no file of the guard. Every constant (state codes, instruction
@@ -831,10 +872,13 @@ on under ``--assert`` in every simulation:
   no response yet; the response registers load only in WAIT_RESP, once per
   granted request;
 * crossing: while ``req_level`` is high the payload is unchanged
-  (``tck`` checker); ``req_level`` rises only while ``ack_sync`` is low; while
-  ``ack`` is high ``resp_rdata``, ``resp_code``, ``resp_lost`` are unchanged
-  (``clk`` checker); ``ack`` rises only with ``req_sync`` high and falls only
-  with ``req_sync`` low or at a reset.
+  (``tck`` checker); ``req_level`` rises only while ``ack_sync`` and
+  ``lost_sync`` are low; the response the ``tck`` side takes has not changed
+  since its previous falling edge; while ``ack`` is high ``resp_rdata`` and
+  ``resp_code`` are unchanged, and they change only at an edge that raises
+  ``ack`` (``clk`` checker); ``ack`` rises only with ``req_sync`` high, ``lost``
+  rises only in RESYNC with ``req_sync`` high, and each falls only with
+  ``req_sync`` low or at a reset.
 
 Timing and implementation
 =========================
@@ -863,19 +907,18 @@ clocks:
    set_false_path -from [get_ports trst_n]
    # tck and clk are asynchronous: no edge relation. Every crossing path is
    # bounded instead, and hold is not checked across.
-   set_max_delay 20.0 -from [get_clocks tck] -to [get_clocks clk]
-   set_max_delay 20.0 -from [get_clocks clk] -to [get_clocks tck]
+   set_max_delay 10.0 -from [get_clocks tck] -to [get_clocks clk]
+   set_max_delay 10.0 -from [get_clocks clk] -to [get_clocks tck]
    set_false_path -hold -from [get_clocks tck] -to [get_clocks clk]
    set_false_path -hold -from [get_clocks clk] -to [get_clocks tck]
 
 The crossing is not declared with ``set_clock_groups -asynchronous``, which
-would remove the paths that ``set_max_delay`` must bound. The bound is one
-``clk`` period, 20 ns: the payload is sampled at the third ``clk`` edge after
-``req_level`` can first be caught, at least two ``clk`` periods after it, so
-20 ns on every path keeps a full period of margin; the response is sampled 1.5
-``tck`` periods after ``ack`` can first be caught, far more than 20 ns; and the
-paths into the first synchronizer flops stay short, so the latencies above
-hold. The ``tck`` side's recovery and removal checks of ``tap_rst`` are timed
+would remove the paths that ``set_max_delay`` must bound. The bound is half a
+``clk`` period, 10 ns: the payload is sampled at least two ``clk`` periods
+after ``req_level`` can first be caught and the response 1.5 ``tck`` periods
+after ``ack`` can, far more than 10 ns; and the two synchronizer inputs that
+set the handshake's latency add at most one ``clk`` cycle between them, which
+the throughput derivation counts. The ``tck`` side's recovery and removal checks of ``tap_rst`` are timed
 against ``tck`` as ordinary paths.
 
 All state is in flops, about 330 (the 68-bit shift register, the 5-bit IR, the
@@ -939,6 +982,17 @@ outstanding, except after a master reset). Tests with the guard itself load
 and run the GCD routine through the bring-up port, read the guard's ID, fault
 registers and frozen trace (matched against the memory port's transfers), and
 load 2,048 words while the core runs the routine.
+
+Resets of the ``clk`` side are swept over every master state and over the
+cycle within it, with TCK running at several ratios and phases, stopped after
+the launch and restarted at a range of delays, and parked in Pause-DR so that
+the next Update follows the restart closely; at each point the host must see
+DONE with the right data only if its synchronizer had caught ``ack``, LOST
+otherwise, never an answer to another access, and the port's log no phantom and
+no replay. A probe makes the crossing nets visible to the bench, which checks
+that the response registers change only at an edge that raises ``ack``, that
+``ack`` and ``lost`` are never high together, and that no response is taken
+while it changes.
 
 The bound checkers are on in every simulation once both sides have been reset:
 before that, their first samples would see the random initial state of flops

@@ -28,11 +28,13 @@ set_clock_uncertainty -hold 0.10 [get_clocks {clk tck}]
 set_clock_transition 0.15 [get_clocks {clk tck}]
 
 # tck and clk are asynchronous, so no edge relation exists between them. The
-# crossing paths are bounded instead of cut: one clk period keeps the payload
-# and the response settled well before the far side samples them (two clk or
-# 1.5 tck periods after the handshake level can first be caught), and keeps the
-# paths into the first synchronizer flops short. Hold has no meaning across.
-set_max_delay 20.0 -from [get_clocks tck] -to [get_clocks clk]
-set_max_delay 20.0 -from [get_clocks clk] -to [get_clocks tck]
+# crossing paths are bounded instead of cut: half a clk period keeps the
+# payload and the response settled well before the far side samples them (two
+# clk or 1.5 tck periods after the handshake level can first be caught), and
+# keeps the two synchronizer inputs that set the handshake's latency within the
+# one clk cycle the specification's throughput derivation allows for them.
+# Hold has no meaning across.
+set_max_delay 10.0 -from [get_clocks tck] -to [get_clocks clk]
+set_max_delay 10.0 -from [get_clocks clk] -to [get_clocks tck]
 set_false_path -hold -from [get_clocks tck] -to [get_clocks clk]
 set_false_path -hold -from [get_clocks clk] -to [get_clocks tck]

@@ -64,7 +64,8 @@ module kite_jtag #(
   wire ack_sync;
   wire [31:0] resp_rdata;
   wire [1:0] resp_code;
-  wire resp_lost;
+  wire lost;
+  wire lost_sync;
 
   reg tdo_reg;
   reg tdo_oe_reg;
@@ -129,7 +130,7 @@ module kite_jtag #(
       .ack_sync(ack_sync),
       .resp_rdata(resp_rdata),
       .resp_code(resp_code),
-      .resp_lost(resp_lost),
+      .lost_sync(lost_sync),
       .req_level(req_level),
       .req_addr(req_addr),
       .req_we(req_we),
@@ -153,6 +154,13 @@ module kite_jtag #(
       .sync_out(ack_sync)
   );
 
+  kj_tck_sync2 u_sync_lost (
+      .tck(tck),
+      .tap_rst(tap_rst),
+      .async_in(lost),
+      .sync_out(lost_sync)
+  );
+
   kj_clk_master #(
       .ADDR_W(ADDR_W)
   ) u_master (
@@ -171,9 +179,9 @@ module kite_jtag #(
       .m_dbg_rdata(m_dbg_rdata),
       .m_dbg_rresp(m_dbg_rresp),
       .ack(ack),
+      .lost(lost),
       .resp_rdata(resp_rdata),
       .resp_code(resp_code),
-      .resp_lost(resp_lost),
       .busy(busy)
   );
 

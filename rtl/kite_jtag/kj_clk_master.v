@@ -1,6 +1,6 @@
 // clk-side master: takes a request announced across the crossing, issues it on
 // the bring-up port exactly once, holds the response for the tck side and
-// answers a request of unknown fate after a reset as lost.
+// answers a request of unknown fate after a reset on the lost line.
 module kj_clk_master #(
     parameter integer ADDR_W = 30
 ) (
@@ -19,9 +19,9 @@ module kj_clk_master #(
     input wire [31:0] m_dbg_rdata,
     input wire [1:0] m_dbg_rresp,
     output wire ack,
+    output wire lost,
     output wire [31:0] resp_rdata,
     output wire [1:0] resp_code,
-    output wire resp_lost,
     output wire busy
 );
   `include "kj_defs.vh"
@@ -35,35 +35,36 @@ module kj_clk_master #(
   reg req_next;
   reg ack_reg;
   reg ack_next;
+  reg lost_reg;
+  reg lost_next;
   reg abandoned_reg;
   reg abandoned_next;
 
   // Data: the request on the port (meaningful while req_reg is high) and the
   // response for the tck side (read only while ack is high, written only at
-  // the edge that raises it), so a reset must not change them.
+  // the edge that raises it). A reset leaves the response as it is: the tck
+  // side may still take it through an ack its synchronizer caught.
   reg [ADDR_W-1:0] addr_reg;
   reg [3:0] we_reg;
   reg [31:0] wdata_reg;
   reg [31:0] resp_rdata_reg;
   reg [1:0] resp_code_reg;
-  reg resp_lost_reg;
 
   reg load_request;
   reg load_response;
-  reg load_lost;
 
   always @* begin
     state_next = state_reg;
     flush_count_next = flush_count_reg;
     req_next = req_reg;
     ack_next = ack_reg;
+    lost_next = lost_reg;
     abandoned_next = abandoned_reg;
     load_request = 1'b0;
     load_response = 1'b0;
-    load_lost = 1'b0;
     case (state_reg)
       // Long enough for the synchronizer to show the level the tck side
-      // really drives, and for the tck side to see ack low.
+      // really drives.
       KJ_MST_FLUSH: begin
         if (flush_count_reg == KJ_FLUSH_CYCLES - 1'b1) begin
           state_next = KJ_MST_RESYNC;
@@ -71,13 +72,14 @@ module kj_clk_master #(
           flush_count_next = flush_count_reg + 1'b1;
         end
       end
-      // A request still announced after a reset may have been issued before
-      // it: answer it as lost, never replay it.
+      // A request still announced after a reset may have been issued, even
+      // answered, before it: never replay it, and answer it on the lost line,
+      // which carries no data, so the response registers are never rewritten
+      // while the tck side may be taking them.
       KJ_MST_RESYNC: begin
         if (req_sync) begin
-          load_lost  = 1'b1;
-          ack_next   = 1'b1;
-          state_next = KJ_MST_ACK;
+          lost_next  = 1'b1;
+          state_next = KJ_MST_LOST;
         end else begin
           state_next = KJ_MST_IDLE;
         end
@@ -116,9 +118,16 @@ module kj_clk_master #(
           state_next = KJ_MST_IDLE;
         end
       end
+      KJ_MST_LOST: begin
+        if (!req_sync) begin
+          lost_next  = 1'b0;
+          state_next = KJ_MST_IDLE;
+        end
+      end
       default: begin
         req_next   = 1'b0;
         ack_next   = 1'b0;
+        lost_next  = 1'b0;
         state_next = KJ_MST_FLUSH;
       end
     endcase
@@ -130,12 +139,14 @@ module kj_clk_master #(
       flush_count_reg <= {KJ_FLUSH_W{1'b0}};
       req_reg <= 1'b0;
       ack_reg <= 1'b0;
+      lost_reg <= 1'b0;
       abandoned_reg <= 1'b0;
     end else begin
       state_reg <= state_next;
       flush_count_reg <= flush_count_next;
       req_reg <= req_next;
       ack_reg <= ack_next;
+      lost_reg <= lost_next;
       abandoned_reg <= abandoned_next;
     end
   end
@@ -154,11 +165,6 @@ module kj_clk_master #(
     if (load_response & ~rst) begin
       resp_rdata_reg <= m_dbg_rdata;
       resp_code_reg  <= m_dbg_rresp;
-      resp_lost_reg  <= 1'b0;
-    end else if (load_lost & ~rst) begin
-      resp_rdata_reg <= 32'h0000_0000;
-      resp_code_reg  <= KJ_RESP_OKAY;
-      resp_lost_reg  <= 1'b1;
     end
   end
 
@@ -167,8 +173,8 @@ module kj_clk_master #(
   assign m_dbg_we = we_reg;
   assign m_dbg_wdata = wdata_reg;
   assign ack = ack_reg;
+  assign lost = lost_reg;
   assign resp_rdata = resp_rdata_reg;
   assign resp_code = resp_code_reg;
-  assign resp_lost = resp_lost_reg;
   assign busy = (state_reg != KJ_MST_IDLE);
 endmodule

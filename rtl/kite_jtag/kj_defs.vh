@@ -104,9 +104,10 @@ localparam [2:0] KJ_MST_IDLE = 3'd2;
 localparam [2:0] KJ_MST_ISSUE = 3'd3;
 localparam [2:0] KJ_MST_WAIT_RESP = 3'd4;
 localparam [2:0] KJ_MST_ACK = 3'd5;
+localparam [2:0] KJ_MST_LOST = 3'd6;
 
-// Cycles in FLUSH after rst: longer than the clk synchronizer's depth and
-// than the tck side's view of an ack lowered by the reset (3.5 tck = 14 clk).
+// Cycles in FLUSH after rst: longer than the clk synchronizer's depth (at
+// most 3 cycles), so RESYNC sees the level the tck side really drives.
 localparam integer KJ_FLUSH_W = 5;
 localparam [4:0] KJ_FLUSH_CYCLES = 5'd16;
 

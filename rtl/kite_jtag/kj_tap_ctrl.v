@@ -35,7 +35,10 @@ module kj_tap_ctrl (
       KJ_TAP_EXIT1_IR: state_next = tms ? KJ_TAP_UPDATE_IR : KJ_TAP_PAUSE_IR;
       KJ_TAP_PAUSE_IR: state_next = tms ? KJ_TAP_EXIT2_IR : KJ_TAP_PAUSE_IR;
       KJ_TAP_EXIT2_IR: state_next = tms ? KJ_TAP_UPDATE_IR : KJ_TAP_SHIFT_IR;
-      default: state_next = tms ? KJ_TAP_SELECT_DR_SCAN : KJ_TAP_RUN_TEST_IDLE;
+      KJ_TAP_UPDATE_IR: state_next = tms ? KJ_TAP_SELECT_DR_SCAN : KJ_TAP_RUN_TEST_IDLE;
+      // The sixteen codes are all listed above; the default only completes
+      // the case for the tools.
+      default: state_next = KJ_TAP_TEST_LOGIC_RESET;
     endcase
   end
 

@@ -14,7 +14,7 @@ module kj_tck_req #(
     input wire ack_sync,
     input wire [31:0] resp_rdata,
     input wire [1:0] resp_code,
-    input wire resp_lost,
+    input wire lost_sync,
     output wire req_level,
     output wire [ADDR_W-1:0] req_addr,
     output wire [3:0] req_we,
@@ -27,6 +27,7 @@ module kj_tck_req #(
 
   // Control and status, reset by the TAP reset.
   reg req_level_reg;
+  reg answer_taken_reg;
   reg [1:0] acc_state_reg;
   reg template_valid_reg;
   reg template_write_reg;
@@ -74,28 +75,36 @@ module kj_tck_req #(
   wire [31:0] capture_data;
   wire [KJ_ACC_ADDR_W-1:0] capture_addr;
 
-  // Step 2 of the holder's edge: the response is taken once the clk side's
-  // acknowledge has been seen through the synchronizer.
-  assign take_response = req_level_reg & ack_sync;
-  assign response_done = take_response & ~resp_lost;
-  assign response_lost = take_response & resp_lost;
-  assign state_after_response = !take_response ? acc_state_reg :
-      (resp_lost ? KJ_ACC_LOST : KJ_ACC_DONE);
+  // Response, first of the holder's acts on an edge: the answer is taken once
+  // the clk side's acknowledge has been seen through the synchronizer, or the
+  // access is taken as lost from the lost line. An acknowledge seen together
+  // with the lost line wins: the response registers then hold a complete
+  // answer to this request, left unchanged by the clk side's reset.
+  assign take_response = req_level_reg & (ack_sync | lost_sync);
+  assign response_done = req_level_reg & ack_sync;
+  assign response_lost = req_level_reg & ~ack_sync & lost_sync;
+  assign state_after_response = response_done ? KJ_ACC_DONE :
+      (response_lost ? KJ_ACC_LOST : acc_state_reg);
   assign error_response = response_done & (resp_code != KJ_RESP_OKAY);
 
-  // Step 3: a STREAM capture that would lose the previous access's result.
+  // STREAM capture: one that would lose the previous access's result.
   assign stream_overrun = capture_dr & (instruction == KJ_INSN_STREAM) &
       (state_after_response == KJ_ACC_BUSY);
 
-  // Step 4: launch requests and STATUS clears.
+  // Update: launch requests and STATUS clears.
   assign access_op = dr_value[KJ_ACC_OP_LSB+:KJ_ACC_OP_W];
   assign access_launch_request = update_dr & (instruction == KJ_INSN_ACCESS) &
       ((access_op == KJ_OP_READ) | (access_op == KJ_OP_WRITE));
   assign stream_launch_request = update_dr & (instruction == KJ_INSN_STREAM) & template_valid_reg;
   assign launch_request = access_launch_request | stream_launch_request;
   // In flight until the handshake is back to idle on both sides, so the
-  // payload never changes while the clk side may still look at it.
-  assign in_flight = req_level_reg | ack_sync;
+  // payload never changes while the clk side may still look at it, and no old
+  // acknowledge or lost level can answer the next request. The tck cycle after
+  // an answer is taken counts too: a clk side leaving reset may still see the
+  // answered request through its synchronizer and raise a short lost pulse,
+  // which only the first rising edge after the take can catch and the second
+  // then shows.
+  assign in_flight = req_level_reg | ack_sync | lost_sync | answer_taken_reg;
   assign launch = launch_request & ~overrun_reg & ~in_flight;
   assign refused_in_flight = launch_request & in_flight;
 
@@ -119,6 +128,7 @@ module kj_tck_req #(
   always @(negedge tck or posedge tap_rst) begin
     if (tap_rst) begin
       req_level_reg <= 1'b0;
+      answer_taken_reg <= 1'b0;
       acc_state_reg <= KJ_ACC_NONE;
       template_valid_reg <= 1'b0;
       template_write_reg <= 1'b0;
@@ -130,9 +140,11 @@ module kj_tck_req #(
       tap_reset_reg <= 1'b1;
       count_reg <= {KJ_STAT_COUNT_W{1'b0}};
     end else if (test_logic_reset) begin
-      // Step 1: Test-Logic-Reset acts as the TAP reset and nothing else
-      // happens on that edge.
+      // Test-Logic-Reset acts as the TAP reset and nothing else happens on
+      // that edge. The asynchronous branch above cannot take this synchronous
+      // condition, hence the same assignments twice.
       req_level_reg <= 1'b0;
+      answer_taken_reg <= 1'b0;
       acc_state_reg <= KJ_ACC_NONE;
       template_valid_reg <= 1'b0;
       template_write_reg <= 1'b0;
@@ -146,6 +158,7 @@ module kj_tck_req #(
     end else begin
       // A flag set by an event of this edge wins over its clear.
       req_level_reg <= launch | (req_level_reg & ~take_response);
+      answer_taken_reg <= take_response;
       acc_state_reg <= launch ? KJ_ACC_BUSY : state_after_response;
       overrun_reg <= (overrun_reg & ~clear_overrun) | stream_overrun | refused_in_flight;
       error_reg <= (error_reg & ~clear_error) | error_response;
@@ -167,7 +180,8 @@ module kj_tck_req #(
   end
 
   always @(negedge tck) begin
-    if (launch & ~test_logic_reset) begin
+    // An Update-DR edge is never a Test-Logic-Reset edge.
+    if (launch) begin
       req_addr_reg <= launch_addr;
       req_we_reg <= launch_we;
       req_wdata_reg <= launch_wdata;

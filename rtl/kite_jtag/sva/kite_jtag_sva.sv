@@ -15,9 +15,10 @@ module kite_jtag_sva #(
     input wire ack_sync,
     input wire req_sync,
     input wire ack,
+    input wire lost,
+    input wire lost_sync,
     input wire [31:0] resp_rdata,
-    input wire [1:0] resp_code,
-    input wire resp_lost
+    input wire [1:0] resp_code
 );
   `include "kj_defs.vh"
 
@@ -48,8 +49,22 @@ module kite_jtag_sva #(
       req_level
   ) |-> !$past(
       ack_sync
+  ) && !$past(
+      lost_sync
   ))
-  else $error("kite_jtag: req_level rose while ack_sync was high");
+  else $error("kite_jtag: req_level rose while the last answer was still seen");
+
+  // The answer the tck side takes has not changed since its previous falling
+  // edge: no multi-bit value is sampled while it can change.
+  a_xing_response_taken_stable :
+  assert property (@(negedge tck)
+    disable iff (tap_rst || !seen_tck_reset_reg || !seen_clk_reset_reg)
+    req_level && ack_sync |-> $stable(
+      resp_rdata
+  ) && $stable(
+      resp_code
+  ))
+  else $error("kite_jtag: response taken while it changed");
 
   // clk side.
   a_xing_response_held :
@@ -59,10 +74,18 @@ module kite_jtag_sva #(
       resp_rdata
   ) && $stable(
       resp_code
-  ) && $stable(
-      resp_lost
   ))
   else $error("kite_jtag: response changed while ack was high");
+
+  a_xing_response_written_with_ack :
+  assert property (@(posedge clk) disable iff (!seen_clk_reset_reg) !$stable(
+      resp_rdata
+  ) || !$stable(
+      resp_code
+  ) |-> $rose(
+      ack
+  ))
+  else $error("kite_jtag: response registers changed at an edge that did not raise ack");
 
   a_xing_ack_rise :
   assert property (@(posedge clk) disable iff (!seen_clk_reset_reg) $rose(
@@ -83,6 +106,16 @@ module kite_jtag_sva #(
       rst
   ))
   else $error("kite_jtag: ack fell while the request was still announced");
+
+  a_xing_lost_rise :
+  assert property (@(posedge clk) disable iff (!seen_clk_reset_reg) $rose(
+      lost
+  ) |-> $past(
+      req_sync
+  ) && !$past(
+      rst
+  ) && !ack)
+  else $error("kite_jtag: lost rose without a request or with ack high");
 endmodule
 
 bind kite_jtag kite_jtag_sva #(
@@ -99,7 +132,8 @@ bind kite_jtag kite_jtag_sva #(
     .ack_sync(ack_sync),
     .req_sync(req_sync),
     .ack(ack),
+    .lost(lost),
+    .lost_sync(lost_sync),
     .resp_rdata(resp_rdata),
-    .resp_code(resp_code),
-    .resp_lost(resp_lost)
+    .resp_code(resp_code)
 );

@@ -13,8 +13,8 @@ module kj_clk_master_sva #(
     input wire m_dbg_grant,
     input wire m_dbg_rvalid,
     input wire ack,
+    input wire lost,
     input wire load_response,
-    input wire load_lost,
     input wire [2:0] state_reg,
     input wire busy
 );
@@ -62,10 +62,27 @@ module kj_clk_master_sva #(
     load_response |-> outstanding_reg && m_dbg_rvalid && state_reg == KJ_MST_WAIT_RESP)
   else $error("kj_clk_master: response loaded without a granted request");
 
+  // The lost line rises only for a request still announced after a reset,
+  // and the response registers never load after a reset until a new request.
   a_mst_lost_only_resync :
-  assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
-    load_lost |-> state_reg == KJ_MST_RESYNC && req_sync)
-  else $error("kj_clk_master: lost answer outside RESYNC");
+  assert property (@(posedge clk) disable iff (rst || !seen_reset_reg) $rose(
+      lost
+  ) |-> $past(
+      state_reg
+  ) == KJ_MST_RESYNC && $past(
+      req_sync
+  ))
+  else $error("kj_clk_master: lost rose outside RESYNC");
+
+  a_mst_lost_falls :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg) $fell(
+      lost
+  ) |-> !$past(
+      req_sync
+  ) || $past(
+      rst
+  ))
+  else $error("kj_clk_master: lost fell while the request was still announced");
 
   a_mst_quiet_after_reset :
   assert property (@(posedge clk) disable iff (!seen_reset_reg) $past(
@@ -75,7 +92,7 @@ module kj_clk_master_sva #(
 
   a_mst_legal_state :
   assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
-    state_reg <= KJ_MST_ACK && busy == (state_reg != KJ_MST_IDLE))
+    state_reg <= KJ_MST_LOST && busy == (state_reg != KJ_MST_IDLE))
   else $error("kj_clk_master: state %0d", state_reg);
 endmodule
 
@@ -92,8 +109,8 @@ bind kj_clk_master kj_clk_master_sva #(
     .m_dbg_grant(m_dbg_grant),
     .m_dbg_rvalid(m_dbg_rvalid),
     .ack(ack),
+    .lost(lost),
     .load_response(load_response),
-    .load_lost(load_lost),
     .state_reg(state_reg),
     .busy(busy)
 );
