@@ -114,6 +114,46 @@ void Bench::compare_master() {
     }
 }
 
+void Bench::check_hold_rule() {
+    if (!check_response_hold || failed()) return;
+    const CrossingProbe probe = dut_->probe();
+    if (!probe.valid) {
+        fail("the response hold check needs the crossing probe, which this build lacks");
+        return;
+    }
+    const bool changed = last_probe_.valid && (probe.resp_rdata != last_probe_.resp_rdata ||
+                                               probe.resp_code != last_probe_.resp_code);
+    const bool ack_rose = last_probe_.valid && !last_probe_.ack && probe.ack;
+    char text[240];
+    if (changed && probe.req_level && probe.ack_sync) {
+        std::snprintf(text, sizeof text,
+                      "response registers rewritten (code %u data 0x%08x -> code %u data 0x%08x) "
+                      "while the tck side holds req_level and sees ack high (ack now %d)",
+                      last_probe_.resp_code, last_probe_.resp_rdata, probe.resp_code, probe.resp_rdata, probe.ack);
+        fail(text);
+    } else if (changed && !ack_rose) {
+        std::snprintf(text, sizeof text,
+                      "response registers changed (code %u data 0x%08x -> code %u data 0x%08x) at an edge that "
+                      "does not raise ack (ack %d -> %d, lost %d)",
+                      last_probe_.resp_code, last_probe_.resp_rdata, probe.resp_code, probe.resp_rdata,
+                      last_probe_.ack, probe.ack, probe.lost);
+        fail(text);
+    } else if (probe.ack && probe.lost) {
+        fail("ack and lost high together");
+    } else if (probe.req_level != model.req_level() || probe.ack != model.ack() || probe.lost != model.lost() ||
+               probe.ack_meta != model.ack_sync_first() || probe.ack_sync != model.ack_sync() ||
+               probe.lost_meta != model.lost_sync_first() || probe.lost_sync != model.lost_sync()) {
+        std::snprintf(text, sizeof text,
+                      "crossing: req_level %d ack %d lost %d ack_sync %d%d lost_sync %d%d; model %d %d %d %d%d %d%d "
+                      "(model master state %d)",
+                      probe.req_level, probe.ack, probe.lost, probe.ack_meta, probe.ack_sync, probe.lost_meta,
+                      probe.lost_sync, model.req_level(), model.ack(), model.lost(), model.ack_sync_first(),
+                      model.ack_sync(), model.lost_sync_first(), model.lost_sync(), model.master_state());
+        fail(text);
+    }
+    last_probe_ = probe;
+}
+
 void Bench::start_tck() {
     // The first rising edge on the tck grid at least half a period ahead, so the
     // first TMS/TDI values (set now) have a full setup time.
@@ -176,6 +216,7 @@ bool Bench::step() {
             dut_->clk_rise();
             ++clk_cycles;
             compare_master();
+            check_hold_rule();
             if (on_clk) on_clk();
         } else {
             dut_->clk_fall();

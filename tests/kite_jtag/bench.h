@@ -19,6 +19,22 @@ struct RunOptions {
 };
 extern RunOptions g_run_options;
 
+// The crossing's nets inside the design, where a build exposes them: the request
+// level, the ack and lost lines with both flops of their synchronizers, and the clk
+// side's response registers.
+struct CrossingProbe {
+    bool valid = false;
+    bool req_level = false;
+    bool ack = false;
+    bool ack_meta = false;
+    bool ack_sync = false;
+    bool lost = false;
+    bool lost_meta = false;
+    bool lost_sync = false;
+    uint32_t resp_rdata = 0;
+    uint32_t resp_code = 0;
+};
+
 struct PortIn {
     bool grant = false;
     bool rvalid = false;
@@ -41,6 +57,7 @@ public:
     virtual PortIn port_in() = 0;
     // Bound checkers on or off (off from construction until both sides were reset).
     virtual void assertions(bool on) = 0;
+    virtual CrossingProbe probe() { return CrossingProbe(); }
 };
 
 // Times in picoseconds. clk rises at multiples of clk_period; tck rises at
@@ -63,6 +80,12 @@ public:
     Clocking clocking;
     bool compare_tck = true;
     bool compare_clk = true;
+    // The response hold rule on every clk edge: the response registers change only at
+    // an edge that raises ack, never while the tck side holds req_level and sees ack
+    // high (it takes them at its next falling edge); ack and lost are never high
+    // together, and the crossing's lines and synchronizer flops equal the model's.
+    // Needs a build with the crossing probe.
+    bool check_response_hold = false;
     bool rst = false;
     uint64_t clk_cycles = 0;
     uint64_t tck_cycles = 0;
@@ -91,6 +114,7 @@ private:
     void start_tck();
     void compare_tdo(const char* where);
     void compare_master();
+    void check_hold_rule();
 
     std::string name_;
     Dut* dut_;
@@ -105,6 +129,7 @@ private:
     bool next_tck_rise_ = true;
     bool tms_ = true;
     bool tdi_ = false;
+    CrossingProbe last_probe_;
 };
 
 int64_t avoid_clk_edges(int64_t time, int64_t clk_half);

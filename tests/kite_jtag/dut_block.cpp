@@ -2,6 +2,7 @@
 #include <memory>
 
 #include "Vkite_jtag.h"
+#include "Vkite_jtag___024root.h"
 #include "dut.h"
 #include "verilated.h"
 
@@ -61,6 +62,22 @@ public:
         return out;
     }
     void assertions(bool on) override { context_->assertOn(on); }
+    // The nets made readable by the build's configuration file (crossing_probe.vlt).
+    CrossingProbe probe() override {
+        const auto* root = top_->rootp;
+        CrossingProbe nets;
+        nets.valid = true;
+        nets.req_level = root->kite_jtag__DOT__u_tck_req__DOT__req_level_reg;
+        nets.ack = root->kite_jtag__DOT__u_master__DOT__ack_reg;
+        nets.ack_meta = root->kite_jtag__DOT__u_sync_ack__DOT__meta_reg;
+        nets.ack_sync = root->kite_jtag__DOT__u_sync_ack__DOT__sync_reg;
+        nets.resp_rdata = root->kite_jtag__DOT__u_master__DOT__resp_rdata_reg;
+        nets.resp_code = root->kite_jtag__DOT__u_master__DOT__resp_code_reg;
+        nets.lost = root->kite_jtag__DOT__u_master__DOT__lost_reg;
+        nets.lost_meta = root->kite_jtag__DOT__u_sync_lost__DOT__meta_reg;
+        nets.lost_sync = root->kite_jtag__DOT__u_sync_lost__DOT__sync_reg;
+        return nets;
+    }
     PortIn port_in() override {
         PortIn in;
         in.grant = top_->m_dbg_grant;

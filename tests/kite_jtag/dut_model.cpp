@@ -30,6 +30,20 @@ public:
     bool tdo_oe() override { return device_.tdo_oe(); }
     MasterOut master() override { return device_.master(); }
     void assertions(bool) override {}
+    CrossingProbe probe() override {
+        CrossingProbe nets;
+        nets.valid = true;
+        nets.req_level = device_.req_level();
+        nets.ack = device_.ack();
+        nets.ack_meta = device_.ack_sync_first();
+        nets.ack_sync = device_.ack_sync();
+        nets.resp_rdata = device_.resp_rdata();
+        nets.resp_code = device_.resp_code();
+        nets.lost = device_.lost();
+        nets.lost_meta = device_.lost_sync_first();
+        nets.lost_sync = device_.lost_sync();
+        return nets;
+    }
     PortIn port_in() override {
         PortIn in;
         in.grant = port_->grant();

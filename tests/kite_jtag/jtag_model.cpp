@@ -1,5 +1,5 @@
 // Reference model of kite_jtag (kite-jtag JTAG loader: specification), edge by edge:
-// rising tck for the controller, shift registers and the ack synchronizer, falling tck
+// rising tck for the controller, shift registers and the ack and lost synchronizers, falling tck
 // for the instruction, the request holder and TDO, rising clk for the master side.
 #include "jtag_model.h"
 
@@ -85,12 +85,11 @@ StatusBits decode_status(uint32_t bits) {
 
 void Model::reset_tck_side() {
     tap_state_ = kTestLogicReset;
-    ack_sync1_ = false;
-    ack_sync2_ = false;
     instruction_ = kInsnIdcode;
     tdo_ = false;
     tdo_oe_ = false;
     req_level_ = false;
+    answer_taken_ = false;
     dir_ = kOpNone;
     acc_state_ = kAccNone;
     acc_resp_ = 0;
@@ -103,6 +102,15 @@ void Model::reset_tck_side() {
     count_ = 0;
 }
 
+// The synchronizer flops reset on tap_rst only (Test-Logic-Reset leaves them running).
+void Model::reset_tck_syncs() {
+    ack_sync1_ = false;
+    ack_sync2_ = false;
+    lost_sync1_ = false;
+    lost_sync2_ = false;
+}
+
+// The response registers are data registers: a reset leaves them as they are.
 void Model::reset_clk_side() {
     req_sync1_ = false;
     req_sync2_ = false;
@@ -111,6 +119,7 @@ void Model::reset_clk_side() {
     abandon_ = false;
     m_req_ = false;
     ack_ = false;
+    lost_line_ = false;
 }
 
 void Model::force_tap_reset_state() {
@@ -119,6 +128,8 @@ void Model::force_tap_reset_state() {
     reset_tck_side();
     ack_sync1_ = ack_;
     ack_sync2_ = ack_;
+    lost_sync1_ = lost_line_;
+    lost_sync2_ = lost_line_;
 }
 
 void Model::trst(bool trst_n) {
@@ -127,6 +138,7 @@ void Model::trst(bool trst_n) {
         rst_ff1_ = false;
         rst_ff2_ = false;
         reset_tck_side();
+        reset_tck_syncs();
     }
 }
 
@@ -135,7 +147,7 @@ uint32_t Model::cap_status6() const {
 }
 
 uint32_t Model::status_value() const {
-    const bool busy = req_level_ || ack_sync2_;
+    const bool busy = in_flight();
     return (uint32_t(overrun_) << kStatOverrun) | (uint32_t(error_) << kStatError) |
            ((error_code_ & 3) << kStatErrorCode) | (uint32_t(lost_) << kStatLost) |
            (uint32_t(tap_reset_) << kStatTapReset) | (uint32_t(busy) << kStatBusy) |
@@ -162,8 +174,7 @@ void Model::tck_rise(bool tms, bool tdi) {
     }
     if (in_reset) {
         tap_state_ = kTestLogicReset;
-        ack_sync1_ = false;
-        ack_sync2_ = false;
+        reset_tck_syncs();
         return;
     }
     const int len = dr_length(instruction_);
@@ -178,12 +189,15 @@ void Model::tck_rise(bool tms, bool tdi) {
     }
     ack_sync2_ = ack_sync1_;
     ack_sync1_ = ack_;
+    lost_sync2_ = lost_sync1_;
+    lost_sync1_ = lost_line_;
     tap_state_ = tap_next(tap_state_, tms);
 }
 
 void Model::tck_fall() {
     if (!rst_ff2_) {
         reset_tck_side();
+        reset_tck_syncs();
         return;
     }
     const int state = tap_state_;
@@ -195,7 +209,7 @@ void Model::tck_fall() {
     }
     if (state == kUpdateIr) instruction_ = ir_shift_ & 31;
 
-    const bool was_in_flight = req_level_ || ack_sync2_;
+    const bool was_in_flight = in_flight();
     // STATUS clears act on the flags as they stood; the events of this edge follow.
     if (state == kUpdateDr && instruction_ == kInsnStatus) {
         const uint32_t bits = uint32_t(dr_shift_);
@@ -208,24 +222,24 @@ void Model::tck_fall() {
         if ((bits >> kStatTapReset) & 1) tap_reset_ = false;
         if ((bits >> kStatCountClear) & 1) count_ = 0;
     }
-    // Response.
+    // Response: the answer on ack first (the response registers hold it), else lost.
+    answer_taken_ = req_level_ && (ack_sync2_ || lost_sync2_);
     if (req_level_ && ack_sync2_) {
         req_level_ = false;
-        if (resp_lost_) {
-            acc_state_ = kAccLost;
-            acc_resp_ = 0;
-            acc_rdata_ = 0;
-            lost_ = true;
-        } else {
-            acc_state_ = kAccDone;
-            acc_resp_ = resp_code_ & 3;
-            acc_rdata_ = resp_rdata_;
-            count_ = (count_ + 1) & 0xFFFF;
-            if (acc_resp_ != kRespOkay) {
-                error_ = true;
-                error_code_ = acc_resp_;
-            }
+        acc_state_ = kAccDone;
+        acc_resp_ = resp_code_ & 3;
+        acc_rdata_ = resp_rdata_;
+        count_ = (count_ + 1) & 0xFFFF;
+        if (acc_resp_ != kRespOkay) {
+            error_ = true;
+            error_code_ = acc_resp_;
         }
+    } else if (req_level_ && lost_sync2_) {
+        req_level_ = false;
+        acc_state_ = kAccLost;
+        acc_resp_ = 0;
+        acc_rdata_ = 0;
+        lost_ = true;
     }
     // STREAM capture of an access still pending.
     if (state == kCaptureDr && instruction_ == kInsnStream && acc_state_ == kAccBusy) overrun_ = true;
@@ -285,12 +299,11 @@ void Model::clk_rise(bool rst, bool grant, bool rvalid, uint32_t rdata, uint32_t
         }
         break;
     case kResync:
+        // A waiting request whose fate the reset made the master forget: answered on
+        // the lost line, with no bus access and the response registers untouched.
         if (req_sync) {
-            resp_lost_ = true;
-            resp_rdata_ = 0;
-            resp_code_ = 0;
-            ack_ = true;
-            mst_state_ = kAck;
+            lost_line_ = true;
+            mst_state_ = kLost;
         } else {
             mst_state_ = kIdle;
         }
@@ -322,7 +335,6 @@ void Model::clk_rise(bool rst, bool grant, bool rvalid, uint32_t rdata, uint32_t
             } else {
                 resp_rdata_ = rdata;
                 resp_code_ = rresp & 3;
-                resp_lost_ = false;
                 ack_ = true;
                 mst_state_ = kAck;
             }
@@ -332,6 +344,12 @@ void Model::clk_rise(bool rst, bool grant, bool rvalid, uint32_t rdata, uint32_t
     case kAck:
         if (!req_sync) {
             ack_ = false;
+            mst_state_ = kIdle;
+        }
+        break;
+    case kLost:
+        if (!req_sync) {
+            lost_line_ = false;
             mst_state_ = kIdle;
         }
         break;

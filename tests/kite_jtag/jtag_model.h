@@ -40,7 +40,7 @@ constexpr uint32_t kRespOkay = 0, kRespDecode = 1, kRespBlocked = 2, kRespTimeou
 constexpr int kStatOverrun = 0, kStatError = 1, kStatErrorCode = 2, kStatLost = 4,
               kStatTapReset = 5, kStatBusy = 6, kStatCountClear = 7, kStatCount = 8;
 
-enum MasterState : int { kFlush = 0, kResync = 1, kIdle = 2, kIssue = 3, kWaitResp = 4, kAck = 5 };
+enum MasterState : int { kFlush = 0, kResync = 1, kIdle = 2, kIssue = 3, kWaitResp = 4, kAck = 5, kLost = 6 };
 constexpr int kFlushCycles = 16;
 // Run-Test/Idle cycles after a launching Update before the next STREAM capture.
 constexpr int kStreamIdle = 2;
@@ -101,14 +101,22 @@ public:
     bool tap_rst() const { return !rst_ff2_; }
     bool req_level() const { return req_level_; }
     bool ack() const { return ack_; }
+    bool ack_sync_first() const { return ack_sync1_; }
+    bool ack_sync() const { return ack_sync2_; }
+    bool lost() const { return lost_line_; }
+    bool lost_sync_first() const { return lost_sync1_; }
+    bool lost_sync() const { return lost_sync2_; }
+    uint32_t resp_rdata() const { return resp_rdata_; }
+    uint32_t resp_code() const { return resp_code_; }
     int master_state() const { return mst_state_; }
     uint32_t access_state() const { return acc_state_; }
     bool overrun() const { return overrun_; }
-    bool in_flight() const { return req_level_ || ack_sync2_; }
+    bool in_flight() const { return req_level_ || ack_sync2_ || lost_sync2_ || answer_taken_; }
     uint32_t count() const { return count_; }
 
 private:
     void reset_tck_side();
+    void reset_tck_syncs();
     void reset_clk_side();
     u128 capture_value() const;
     uint32_t cap_status6() const;
@@ -122,10 +130,15 @@ private:
     uint32_t ir_shift_ = 0;
     u128 dr_shift_ = 0;
     bool ack_sync1_ = false, ack_sync2_ = false;
+    bool lost_sync1_ = false, lost_sync2_ = false;
     // tck side, falling edge.
     uint32_t instruction_ = kInsnIdcode;
     bool tdo_ = false, tdo_oe_ = false;
     bool req_level_ = false;
+    // Set at the falling edge that takes an answer (DONE or LOST), clear at the next:
+    // a short lost pulse then in the first synchronizer flop passes before any launch
+    // (section "Reset in mid-access").
+    bool answer_taken_ = false;
     uint32_t req_addr_ = 0, req_we_ = 0, req_wdata_ = 0;
     uint32_t dir_ = kOpNone;
     uint32_t acc_state_ = kAccNone, acc_resp_ = 0, acc_rdata_ = 0;
@@ -139,8 +152,10 @@ private:
     bool m_req_ = false;
     uint32_t m_addr_ = 0, m_we_ = 0, m_wdata_ = 0;
     bool ack_ = false;
+    // The lost line: the request announced is lost (no data with it).
+    bool lost_line_ = false;
+    // Data registers without reset: a reset of the clk side leaves them as they are.
     uint32_t resp_rdata_ = 0, resp_code_ = 0;
-    bool resp_lost_ = false;
 };
 
 }  // namespace jtag

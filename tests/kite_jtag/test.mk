@@ -10,6 +10,8 @@ JTAG_BLOCK_CPP := $(JTAG_COMMON_CPP) $(JTAG_TB)/tests_block.cpp $(JTAG_TB)/dut_b
 JTAG_GUARD_CPP := $(JTAG_COMMON_CPP) $(JTAG_TB)/tests_guard.cpp $(JTAG_TB)/dut_guard.cpp \
 	tests/top/mem_model.cpp tests/top/mips_iss.cpp tests/top/drivers.cpp tests/model/kg_model.cpp
 JTAG_DEPS = $(JTAG_RTL) $(JTAG_SVA) $(JTAG_HDR) $(wildcard $(JTAG_TB)/*.h)
+# Block builds make the crossing's nets readable for the bench's response hold check.
+JTAG_PROBE_VLT := $(JTAG_TB)/crossing_probe.vlt
 JTAG_VFLAGS := -Irtl/kite_jtag -Irtl/common
 JTAG_CFLAGS := -CFLAGS -I$(CURDIR)/$(JTAG_TB)
 JTAG_GUARD_CFLAGS := $(JTAG_CFLAGS) -CFLAGS -I$(CURDIR)/tests/top -CFLAGS -I$(CURDIR)/tests/model \
@@ -36,10 +38,10 @@ $(JTAG_BIN_TAP): $(JTAG_DEPS) $(JTAG_TB)/tap_unit.cpp $(JTAG_TB)/main.cpp $(JTAG
 	$(VERILATOR) $(VL_SIM_FLAGS) $(dir $@) --top-module kj_tap_ctrl -o Vkj_tap_ctrl $(JTAG_VFLAGS) \
 		$(JTAG_RTL) $(JTAG_SVA) $(JTAG_TB)/main.cpp $(JTAG_TB)/jtag_model.cpp $(JTAG_TB)/tap_unit.cpp $(JTAG_CFLAGS)
 
-$(JTAG_BIN_BLOCK): $(JTAG_DEPS) $(JTAG_BLOCK_CPP)
+$(JTAG_BIN_BLOCK): $(JTAG_DEPS) $(JTAG_BLOCK_CPP) $(JTAG_PROBE_VLT)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(VL_SIM_FLAGS) $(dir $@) --top-module kite_jtag -o Vkite_jtag $(JTAG_VFLAGS) \
-		$(JTAG_RTL) $(JTAG_SVA) $(JTAG_BLOCK_CPP) $(JTAG_CFLAGS)
+		$(JTAG_PROBE_VLT) $(JTAG_RTL) $(JTAG_SVA) $(JTAG_BLOCK_CPP) $(JTAG_CFLAGS)
 
 $(JTAG_BIN_GUARD): $(JTAG_DEPS) $(JTAG_GUARD_CPP) $(JTAG_TB)/jtag_guard_top.v $(RTL_SRCS) $(SVA_SRCS) \
 		rtl/kg_defs.vh rtl/sva/kg_sva_rules.svh $(wildcard tests/top/*.h) tests/model/kg_model.h
@@ -48,11 +50,11 @@ $(JTAG_BIN_GUARD): $(JTAG_DEPS) $(JTAG_GUARD_CPP) $(JTAG_TB)/jtag_guard_top.v $(
 		$(RTL_SRCS) $(SVA_SRCS) $(JTAG_RTL) $(JTAG_SVA) $(JTAG_TB)/jtag_guard_top.v $(JTAG_GUARD_CPP) \
 		$(JTAG_GUARD_CFLAGS)
 
-$(JTAG_BIN_SMALL): $(JTAG_DEPS) $(JTAG_BLOCK_CPP)
+$(JTAG_BIN_SMALL): $(JTAG_DEPS) $(JTAG_BLOCK_CPP) $(JTAG_PROBE_VLT)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(VL_SIM_FLAGS) $(dir $@) --top-module kite_jtag -o Vkite_jtag $(JTAG_VFLAGS) \
 		-GADDR_W=$(JTAG_SMALL_ADDR_W) -GIDCODE=32\'h$(JTAG_SMALL_IDCODE) \
-		$(JTAG_RTL) $(JTAG_SVA) $(JTAG_BLOCK_CPP) $(JTAG_CFLAGS) \
+		$(JTAG_PROBE_VLT) $(JTAG_RTL) $(JTAG_SVA) $(JTAG_BLOCK_CPP) $(JTAG_CFLAGS) \
 		-CFLAGS -DJTAG_HARNESS_ADDR_W=$(JTAG_SMALL_ADDR_W) -CFLAGS -DJTAG_HARNESS_IDCODE=0x$(JTAG_SMALL_IDCODE)u
 
 # Harness and model alone, a second model standing in for the design.
@@ -102,7 +104,7 @@ test-kite_jtag-params:
 	$(call JTAG_PARAM_CHECK,-GADDR_W=31,kite_jtag_ADDR_W_out_of_range)
 
 test-kite_jtag-model: $(JTAG_BIN_MODEL)
-	$(call JTAG_RUN,$(JTAG_BIN_MODEL),)
+	$(call JTAG_RUN,$(JTAG_BIN_MODEL),$(JTAG_KNOWN_ISSUES))
 
 # Known issues: each run and its verdict printed; never fails the build.
 test-kite_jtag-known: test-kite_jtag-bins

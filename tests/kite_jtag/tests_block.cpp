@@ -113,9 +113,10 @@ bool check_capture(Bench& bench, const Captured& got, uint32_t state, uint32_t r
 Clocking clocking_for(const std::string& variant, uint64_t seed) {
     std::mt19937_64 rng(seed * 977 + 13 + g_run_options.seed);
     const int64_t phase = int64_t(rng() % 79000) + 700;
-    if (variant == "r4") return clocking_ratio(4.0, phase);
+    if (variant == "r4" || variant == "r4_l4") return clocking_ratio(4.0, phase);
     if (variant == "r5") return clocking_ratio(5.0, phase);
     if (variant == "r8") return clocking_ratio(8.0, phase);
+    if (variant == "r12") return clocking_ratio(12.0, phase);
     const double ratio = 4.0 + double(rng() % 8000) / 1000.0;
     return clocking_ratio(ratio, phase);
 }
@@ -188,6 +189,25 @@ bool test_bypass() {
         if (!expect(world.bench, got == want, "BYPASS code " + hex(code) + " is not a one-bit delay")) return false;
     }
     return true;
+}
+
+// BYPASS for every code that is not IDCODE, ACCESS, STREAM or STATUS (28 codes): a
+// one-bit delay, and no bring-up access from its Update.
+bool test_bypass_all_codes() {
+    World world("bypass_all_codes", 6, clocking_for("r4", 6));
+    if (!world.start()) return false;
+    std::mt19937_64 rng(6 + g_run_options.seed);
+    for (uint32_t code = 0; code < 32; ++code) {
+        if (code == kInsnIdcode || code == kInsnAccess || code == kInsnStream || code == kInsnStatus) continue;
+        world.host().ir_scan(code);
+        const u128 pattern = u128(rng()) & ((u128(1) << 24) - 1);
+        const int scan = world.host().dr_scan(pattern, 24);
+        if (!world.run()) return false;
+        const u128 got = world.host().result(scan);
+        const u128 want = (pattern << 1) & ((u128(1) << 24) - 1);
+        if (!expect(world.bench, got == want, "BYPASS code " + hex(code) + " is not a one-bit delay")) return false;
+    }
+    return expect(world.bench, world.port.log.empty(), "a BYPASS Update reached the port");
 }
 
 // Each data register's length: TDI reappears on TDO after exactly L shifts.
@@ -817,12 +837,466 @@ bool test_trst_release(const std::string& variant) {
     return true;
 }
 
+
+// rst while the response waits in ACK, with TCK at clk/12 (any TCK up to clk/4 is
+// legal). The tck side may still see the ack that the reset lowered for up to two
+// TCK periods, longer than FLUSH; the response registers must not change while it
+// can take them (section "Clock crossing": never rewritten after a reset, a LOST
+// answer comes on the lost line). Swept over the reset's distance from the ack.
+bool test_rst_ack_slow_tck() {
+    for (int offset = 0; offset < 14; ++offset) {
+        World world("rst_ack_slow_tck offset " + std::to_string(offset), 57, clocking_ratio(12.0, 3100));
+        if (!world.start()) return false;
+        Bench& bench = world.bench;
+        bench.check_response_hold = true;
+        int since_ack = -1;
+        bool applied = false, released = false;
+        world.hook = [&]() {
+            if (applied) {
+                if (!released) bench.rst = false;
+                released = true;
+                return;
+            }
+            if (since_ack < 0 && bench.model.master_state() == kAck) since_ack = 0;
+            if (since_ack >= 0 && since_ack++ == offset) {
+                if (bench.model.master_state() == kAck && bench.model.req_level()) bench.rst = true;
+                applied = true;
+            }
+        };
+        Host& host = world.host();
+        // A read, so that a rewritten response would change the data the tck side takes.
+        const uint32_t addr = win_addr(kWinRam, 0x79);
+        const uint32_t word = PortModel::initial_word(addr);
+        host.ir_scan(kInsnAccess);
+        world.access(kOpRead, 0, addr, 0, world.settle(3) + 30);
+        const int poll = world.access(kOpNone, 0, 0, 0);
+        if (!world.run()) {
+            std::printf("rst_ack_slow_tck: rst %d clk cycles after ack rose, TCK at %s\n", offset,
+                        bench.clocking.name().c_str());
+            return false;
+        }
+        if (!expect(bench, applied && released, "the reset never met the response waiting in ACK")) return false;
+        const Captured got = world.acc(poll);
+        const bool done_right = got.state == kAccDone && got.data == word;
+        const bool lost_right = got.state == kAccLost && got.data == 0;
+        if (!expect(bench, done_right || lost_right, "read cut by rst neither DONE with its word nor LOST")) {
+            return false;
+        }
+        if (!expect(bench, world.port.log.size() == 1, "phantom or replayed access at the port")) return false;
+    }
+    return true;
+}
+
+// TCK stopped (the host stops it when it has nothing to send) right after the first
+// ack synchronizer flop caught the ack, then rst, then TCK restarted at a swept
+// distance. On restart the stale ack is taken; the host's next Update follows two to
+// four cycles later (zero to two more Pause-DR cycles): one cycle after the take the
+// answer-taken flag refuses it, later it may launch. Rules: the response registers
+// never change while the tck side can take them, and an access launched after the
+// master has left its reset states (FLUSH, RESYNC) is answered by the port, DONE; some
+// point must launch such an access, or the rule was never tried.
+bool test_rst_ack_tck_restart() {
+    const Clocking clocking = clocking_ratio(4.0, 3100);
+    const uint32_t addr = win_addr(kWinRam, 0x7A);
+    const uint32_t word = 0x5AFE5AFE;
+    // The first access, then Select-DR, Capture-DR, Exit1-DR, Pause-DR: TCK stops there.
+    auto park = [&](World& world) {
+        Host& host = world.host();
+        host.ir_scan(kInsnAccess);
+        world.access(kOpWrite, 0xF, addr, word, 0);
+        host.push(true);
+        host.push(false);
+        host.push(true);
+        host.push(false);
+        return world.run();
+    };
+    auto stale = [](World& world) {
+        const CrossingProbe nets = world.dut->probe();
+        return nets.valid && nets.req_level && nets.ack && nets.ack_meta && !nets.ack_sync;
+    };
+    // The port latency that leaves the synchronizer holding the ack in its first flop.
+    uint32_t latency = 0;
+    for (uint32_t resp = 1; resp < 24 && latency == 0; ++resp) {
+        World world("rst_ack_tck_restart search", 59, clocking);
+        world.port.resp_lo = world.port.resp_hi = resp;
+        world.port.latency_changed();
+        if (!world.start() || !park(world)) return false;
+        if (stale(world)) latency = resp;
+    }
+    if (latency == 0) {
+        std::printf("rst_ack_tck_restart: FAIL, no port latency leaves the ack in the first synchronizer flop\n");
+        return false;
+    }
+    bool all_pass = true;
+    std::string failing;
+    int launched_after_reset = 0;
+    for (int point = 0; point < 72; ++point) {
+        const int delay = point % 24, pauses = point / 24;
+        World world("rst_ack_tck_restart delay " + std::to_string(delay) + " pauses " + std::to_string(pauses), 59,
+                    clocking);
+        world.port.resp_lo = world.port.resp_hi = latency;
+        world.port.latency_changed();
+        if (!world.start() || !park(world)) return false;
+        Bench& bench = world.bench;
+        if (!expect(bench, stale(world) && bench.model.master_state() == kAck, "stale ack not set up")) return false;
+        bench.check_response_hold = true;
+        bench.rst = true;
+        if (!bench.run_clk(1)) return false;
+        bench.rst = false;
+        if (!bench.run_clk(delay)) return false;
+        // Pause-DR, Exit2-DR, Update-DR: the shifted-in register is the captured one,
+        // state BUSY = op write, enables 0000: a read of the same word.
+        int launch_master_state = -1;
+        bool was_level = bench.model.req_level();
+        bench.on_tck_fall = [&]() {
+            if (!was_level && bench.model.req_level() && launch_master_state < 0) {
+                launch_master_state = bench.model.master_state();
+            }
+            was_level = bench.model.req_level();
+        };
+        Host& host = world.host();
+        for (int pause = 0; pause < pauses; ++pause) host.push(false);
+        host.push(true);
+        host.push(true);
+        host.push(false);
+        host.idle(world.settle(latency));
+        const int poll = world.access(kOpNone, 0, 0, 0);
+        const bool ran = world.run();
+        const Captured got = world.acc(poll);
+        const bool after_reset =
+            launch_master_state >= 0 && launch_master_state != kFlush && launch_master_state != kResync;
+        if (after_reset) ++launched_after_reset;
+        std::printf("delay %2d, %d more Pause-DR: second access launched %s (master state %d), answered state %u "
+                    "overrun %d; %s\n",
+                    delay, pauses, launch_master_state < 0 ? "no" : "yes", launch_master_state, got.state,
+                    got.overrun, ran ? "hold rule kept" : bench.error().c_str());
+        if (!ran) {
+            all_pass = false;
+            continue;
+        }
+        if (after_reset && got.state != kAccDone) {
+            bench.fail("an access launched after the reset was answered " + std::to_string(got.state) +
+                       " (port accesses " + std::to_string(world.port.log.size()) + ")");
+            all_pass = false;
+        }
+        if (world.port.log.size() > 2) {
+            bench.fail("phantom or replayed access at the port");
+            all_pass = false;
+        }
+        if (bench.failed()) failing += " " + std::to_string(delay) + "/" + std::to_string(pauses);
+    }
+    if (!all_pass) {
+        std::printf("rst_ack_tck_restart: failing points (restart delay in clk cycles / more Pause-DR):%s; "
+                    "port latency %u\n",
+                    failing.c_str(), latency);
+    }
+    if (launched_after_reset == 0) {
+        std::printf("rst_ack_tck_restart: FAIL, no point launched an access after the master left FLUSH and RESYNC\n");
+        return false;
+    }
+    std::printf("rst_ack_tck_restart: %d points launched an access after FLUSH and RESYNC\n", launched_after_reset);
+    return all_pass;
+}
+
+// ---------------------------------------------------------------- rst sweep
+
+const char* master_name(int state) {
+    static const char* const names[] = {"FLUSH", "RESYNC", "IDLE", "ISSUE", "WAIT_RESP", "ACK", "LOST"};
+    return state >= 0 && state <= kLost ? names[state] : "?";
+}
+
+// One point of the sweep: rst of the clk side at the `offset`-th clk edge (from 0) after
+// which the master is in `state` with the read A launched (IDLE: before it issued A).
+// FLUSH, RESYNC and LOST follow a first rst in WAIT_RESP. With `stop_at` >= 0 the host
+// stops TCK that many Run-Test/Idle cycles after the Update that launched A and
+// restarts it `restart` clk cycles after the rst. With `park` it goes on to Capture-DR
+// and Pause-DR of a second ACCESS scan before it stops, and on restart goes straight
+// to Update-DR: the captured register is the next request (a read of A's word while A
+// is BUSY or DONE, nothing while it is LOST), launched two TCK cycles after the restart.
+struct SweepPoint {
+    int state = kIdle;
+    int offset = 0;
+    int stop_at = -1;
+    int restart = 0;
+    bool park = false;
+    int phase = 0;   // TCK phase index (running TCK only)
+};
+
+enum class SweepResult { kPass, kFail, kNotReached };
+
+constexpr uint32_t kSweepGrant = 2, kSweepResp = 3;
+
+// The parked second scan after the reset (see SweepPoint): its Update launches the
+// captured request R (a read of A's word) unless A is in flight or LOST. R launched
+// once the master has left FLUSH and RESYNC is DONE with A's word; launched before,
+// it may be LOST (then it never reaches the port). An Update that launches nothing
+// leaves A's answer as the previous access. Then an ordinary read B completes.
+template <typename Fail>
+SweepResult rst_sweep_parked(World& world, const SweepPoint& point, bool caught, Fail fail) {
+    Bench& bench = world.bench;
+    Host& host = world.host();
+    const uint32_t a = win_addr(kWinRam, 0x1A0), b = win_addr(kWinRam, 0x1B0);
+    const uint32_t word_a = PortModel::initial_word(a), word_b = PortModel::initial_word(b);
+    // The parked scan's Update: the first falling edge in Update-DR after the restart.
+    int launch_state = -1;
+    bool updated = false, level_was = bench.model.req_level();
+    bench.on_tck_fall = [&]() {
+        if (!updated && bench.model.tap_state() == kUpdateDr) {
+            updated = true;
+            if (bench.model.req_level() && !level_was) launch_state = bench.model.master_state();
+        }
+        level_was = bench.model.req_level();
+    };
+    const int wait = world.settle(kSweepGrant + kSweepResp + 2 * (kFlushCycles + 8));
+    host.push(true);   // Exit2-DR
+    host.push(true);   // Update-DR
+    host.idle(wait);
+    const int poll = world.access(kOpNone, 0, 0, 0);
+    host.ir_scan(kInsnStatus);
+    world.status((1u << kStatOverrun) | (1u << kStatLost));
+    host.ir_scan(kInsnAccess);
+    world.access(kOpRead, 0, b, 0, world.settle(kSweepGrant + kSweepResp));
+    const int poll_b = world.access(kOpNone, 0, 0, 0);
+    if (!world.run()) return fail("");
+    bench.on_tck_fall = nullptr;
+    if (!updated) return fail("the parked scan never reached Update-DR");
+    const Captured got = world.acc(poll);
+    const bool launched = launch_state >= 0;
+    const bool early = launch_state == kFlush || launch_state == kResync;
+    const bool done_a = got.state == kAccDone && got.resp == kRespOkay && got.data == word_a;
+    const bool lost = got.state == kAccLost && got.resp == 0 && got.data == 0;
+    bool right = got.addr == (a & addr_mask());
+    if (launched) {
+        right = right && (done_a || (early && lost));
+    } else {
+        right = right && (lost || (point.state == kAck && caught && done_a));
+    }
+    if (!right) {
+        char text[240];
+        std::snprintf(text, sizeof text,
+                      "parked scan: %s (master %s at its launch), answered state %u resp %u data 0x%08x addr 0x%08x "
+                      "(ack caught %d)",
+                      launched ? "launched" : "launched nothing", launched ? master_name(launch_state) : "-", got.state,
+                      got.resp, got.data, got.addr, caught);
+        return fail(text);
+    }
+    if (!check_capture(bench, world.acc(poll_b), kAccDone, 0, word_b, "read B after the reset")) return fail("");
+    // Bus log: reads only; A's word at most once for A (never before A issued) and once
+    // for a DONE R; B once, last.
+    const auto& log = world.port.log;
+    const size_t count_a = std::count_if(log.begin(), log.end(), [&](const PortAccess& x) { return x.addr == a; });
+    const size_t count_b = std::count_if(log.begin(), log.end(), [&](const PortAccess& x) { return x.addr == b; });
+    const size_t for_r = launched && done_a ? 1 : 0;
+    const size_t want_lo = (point.state == kIdle || point.state == kIssue ? 0 : 1) + for_r;
+    const size_t want_hi = (point.state == kIdle ? 0 : 1) + for_r;
+    bool log_right = count_b == 1 && log.back().addr == b && count_a + count_b == log.size() &&
+                     count_a >= want_lo && count_a <= want_hi;
+    for (const PortAccess& access : log) log_right = log_right && access.we == 0;
+    if (!log_right) {
+        return fail("bus log: " + std::to_string(count_a) + " accesses to A's word, " + std::to_string(count_b) +
+                    " to B, " + std::to_string(log.size()) + " in all (phantom or replay)");
+    }
+    return SweepResult::kPass;
+}
+
+SweepResult rst_sweep_point(const std::string& name, const Clocking& clocking, const SweepPoint& point,
+                            std::string* why) {
+    World world(name, 61, clocking);
+    world.port.grant_lo = world.port.grant_hi = kSweepGrant;
+    world.port.resp_lo = world.port.resp_hi = kSweepResp;
+    world.port.latency_changed();
+    if (!world.start()) {
+        *why = world.bench.error();
+        return SweepResult::kFail;
+    }
+    Bench& bench = world.bench;
+    bench.check_response_hold = true;
+    const bool two_resets = point.state == kFlush || point.state == kResync || point.state == kLost;
+    int stage = two_resets ? 0 : 1;
+    int count = 0, hold = 0;
+    // Launches seen (rises of req_level); the reset is for A, the first one only.
+    int launches = 0;
+    bool level_was = false;
+    bool fired = false, caught = false;
+    world.hook = [&]() {
+        if (hold > 0) {
+            bench.rst = false;
+            hold = 0;
+            // The reset edge: ack fell at it; the tck side's synchronizer keeps what
+            // its rising edges caught before it.
+            if (stage == 2 && !fired) {
+                fired = true;
+                caught = bench.model.ack_sync_first() || bench.model.ack_sync() ||
+                         bench.model.access_state() == kAccDone;
+            }
+            // After the first reset the reset edge itself is the first FLUSH edge.
+            if (stage != 1) return;
+        }
+        if (bench.model.req_level() && !level_was) ++launches;
+        level_was = bench.model.req_level();
+        if (launches != 1 || stage == 2) return;
+        const int now = bench.model.master_state();
+        if (stage == 0) {
+            if (now == kWaitResp) {
+                bench.rst = true;
+                hold = 1;
+                stage = 1;
+            }
+            return;
+        }
+        if (now != point.state || (now == kIdle && !bench.model.req_level())) return;
+        if (count++ == point.offset) {
+            bench.rst = true;
+            hold = 1;
+            stage = 2;
+        }
+    };
+    Host& host = world.host();
+    const uint32_t a = win_addr(kWinRam, 0x1A0), b = win_addr(kWinRam, 0x1B0);
+    const uint32_t word_a = PortModel::initial_word(a), word_b = PortModel::initial_word(b);
+    const int wait = world.settle(kSweepGrant + kSweepResp + 2 * (kFlushCycles + 8));
+    host.ir_scan(kInsnAccess);
+    auto fail = [&](const std::string& what) {
+        *why = bench.failed() ? bench.error() : what;
+        return SweepResult::kFail;
+    };
+    if (point.stop_at >= 0) {
+        world.access(kOpRead, 0, a, 0, point.stop_at);
+        if (point.park) {
+            host.push(true);    // Select-DR-Scan
+            host.push(false);   // Capture-DR
+            host.push(true);    // Exit1-DR
+            host.push(false);   // Pause-DR: TCK stops here
+        }
+        if (!world.run()) return fail("");
+        // TCK stopped: the clk side runs on until the rst has met its state.
+        for (int cycle = 0; cycle < 400 && !(fired && hold == 0); ++cycle) {
+            if (!bench.run_clk(1)) return fail("");
+        }
+        if (!fired) return SweepResult::kNotReached;
+        if (!bench.run_clk(point.restart)) return fail("");
+        if (point.park) return rst_sweep_parked(world, point, caught, fail);
+        host.idle(wait);
+    } else {
+        world.access(kOpRead, 0, a, 0, wait);
+    }
+    const int poll_a = world.access(kOpRead, 0, b, 0, world.settle(kSweepGrant + kSweepResp));
+    const int poll_b = world.access(kOpNone, 0, 0, 0);
+    if (!world.run()) return fail("");
+    if (!fired) return SweepResult::kNotReached;
+    // A: DONE with its word only if the reset met it in ACK with the ack caught; else LOST.
+    const Captured got_a = world.acc(poll_a);
+    const bool done_right = got_a.state == kAccDone && got_a.resp == kRespOkay && got_a.data == word_a;
+    const bool lost_right = got_a.state == kAccLost && got_a.resp == 0 && got_a.data == 0;
+    const bool may_be_done = point.state == kAck && caught;
+    if (got_a.addr != (a & addr_mask()) || !(lost_right || (may_be_done && done_right))) {
+        char text[200];
+        std::snprintf(text, sizeof text, "read A: state %u resp %u data 0x%08x addr 0x%08x (ack caught %d)",
+                      got_a.state, got_a.resp, got_a.data, got_a.addr, caught);
+        return fail(text);
+    }
+    if (point.state == kAck && caught && !done_right) return fail("read A: ack caught, yet not DONE");
+    // B, launched after A's answer: DONE with its own word, no overrun.
+    if (!check_capture(bench, world.acc(poll_b), kAccDone, 0, word_b, "read B after the reset")) return fail("");
+    // Bus log: A at most once (exactly once once granted, never before it issued), B once, last.
+    const auto& log = world.port.log;
+    const size_t count_a = std::count_if(log.begin(), log.end(), [&](const PortAccess& x) { return x.addr == a; });
+    const size_t count_b = std::count_if(log.begin(), log.end(), [&](const PortAccess& x) { return x.addr == b; });
+    const size_t want_a_lo = point.state == kIdle || point.state == kIssue ? 0 : 1;
+    const size_t want_a_hi = point.state == kIdle ? 0 : 1;
+    bool log_right = count_b == 1 && log.back().addr == b && count_a + count_b == log.size() &&
+                     count_a >= want_a_lo && count_a <= want_a_hi && (!done_right || count_a == 1);
+    for (const PortAccess& access : log) log_right = log_right && access.we == 0;
+    if (!log_right) {
+        return fail("bus log: " + std::to_string(count_a) + " accesses to A, " + std::to_string(count_b) +
+                    " to B, " + std::to_string(log.size()) + " in all (phantom or replay)");
+    }
+    return SweepResult::kPass;
+}
+
+// How the sweep drives TCK around the reset (see SweepPoint).
+enum class SweepTck { kRunning, kStopped, kParked };
+
+// rst of the clk side in every master state, swept over the reset cycle in that state;
+// with TCK running at `ratio`, or stopped at several points of the handshake (in
+// Run-Test/Idle, or parked in Pause-DR before a second Update) and restarted at several
+// distances from the reset. Every point must pass; each state must be met by at least
+// one point. A `phase_base` >= 0 sets the TCK phase of phase 0 (the random variant).
+bool test_rst_sweep(const std::string& name, double ratio, SweepTck tck_mode, int64_t phase_base = -1) {
+    const bool stop = tck_mode != SweepTck::kRunning;
+    const int64_t base = phase_base >= 0 ? phase_base : 1300 + int64_t(ratio * 700);
+    auto clocking_of = [ratio, base](int phase) { return clocking_ratio(ratio, base + phase * 5300); };
+    const Clocking clocking = clocking_of(0);
+    const std::vector<int> states = {kFlush, kResync, kIdle, kIssue, kWaitResp, kAck, kLost};
+    std::vector<SweepPoint> points;
+    for (int state : states) {
+        // Offsets past a state's end are not reached; ACK and LOST last longest at clk/12.
+        int offsets = 6;
+        if (state == kFlush) offsets = kFlushCycles;
+        if (state == kResync) offsets = 1;
+        if (state == kAck || state == kLost) offsets = 48;
+        for (int offset = 0; offset < offsets; ++offset) {
+            if (!stop) {
+                // Running TCK: every offset at five phases of TCK to clk.
+                for (int phase = 0; phase < 5; ++phase) points.push_back({state, offset, -1, 0, false, phase});
+                continue;
+            }
+            // Stopped TCK: fewer offsets, each with every stop point and restart distance.
+            if (offset > 2 && offset != offsets - 1 && offset % 7 != 0) continue;
+            for (int stop_at : {0, 1, 2, 3, 4, 6}) {
+                for (int restart : {0, 4, 8, 9, 10, 11, 12, 15, 17, 19, 30}) {
+                    points.push_back({state, offset, stop_at, restart, tck_mode == SweepTck::kParked, 0});
+                }
+            }
+        }
+    }
+    int passed = 0, not_reached = 0;
+    std::vector<int> met(kLost + 1, 0);
+    std::vector<std::string> failures;
+    for (const SweepPoint& point : points) {
+        char label[160];
+        std::string tck = "running";
+        if (point.stop_at >= 0) {
+            tck = "stopped " + std::to_string(point.stop_at) + " cycles after the launch" +
+                  (point.park ? " and parked in Pause-DR" : "") + ", restarted " + std::to_string(point.restart) +
+                  " clk after rst";
+        }
+        std::snprintf(label, sizeof label, "%s: rst at %s+%d, TCK %s, phase %d", name.c_str(),
+                      master_name(point.state), point.offset, tck.c_str(), point.phase);
+        std::string why;
+        const SweepResult result = rst_sweep_point(label, clocking_of(point.phase), point, &why);
+        if (result == SweepResult::kNotReached) {
+            ++not_reached;
+            continue;
+        }
+        ++met[point.state];
+        if (result == SweepResult::kPass) {
+            ++passed;
+        } else {
+            failures.push_back(std::string(label) + ": " + why);
+        }
+    }
+    std::printf("%s: %s (phase 0), %d points run, %d passed, %d failed, %d not reached (the state ended first)\n",
+                name.c_str(), clocking.name().c_str(), passed + int(failures.size()), passed, int(failures.size()),
+                not_reached);
+    for (int state : states) std::printf("  %-9s met by %d points\n", master_name(state), met[state]);
+    for (size_t i = 0; i < failures.size() && i < 40; ++i) std::printf("  %s\n", failures[i].c_str());
+    bool all_met = true;
+    for (int state : states) {
+        if (met[state] == 0) {
+            std::printf("%s: FAIL, no point met the master in %s\n", name.c_str(), master_name(state));
+            all_met = false;
+        }
+    }
+    return failures.empty() && all_met;
+}
+
 // ---------------------------------------------------------------- random
 
 // Random scans of every register with random idle (overruns included), STATUS clears,
 // Pause-DR visits, random port latency and answers, rst pulses, Test-Logic-Reset and
 // TRST*: the model checks TDO and the master port throughout.
-bool test_random_ops(const std::string& variant) {
+bool test_random_ops(const std::string& variant, bool hold_check = false) {
     World world("random_ops_" + variant, 71, clocking_for(variant, 71));
     std::mt19937_64 rng(71 + g_run_options.seed);
     PortModel& port = world.port;
@@ -834,6 +1308,7 @@ bool test_random_ops(const std::string& variant) {
     port.latency_changed();
     if (!world.start()) return false;
     Bench& bench = world.bench;
+    bench.check_response_hold = hold_check;
     Host& host = world.host();
     uint64_t overruns = 0, lost = 0;
     bool was_overrun = false;
@@ -921,19 +1396,56 @@ struct Registrations {
         registry()["idcode_random_state"] = test_idcode_random_state;
         registry()["ir_capture"] = test_ir_capture;
         registry()["bypass"] = test_bypass;
+        registry()["bypass_all_codes"] = test_bypass_all_codes;
         registry()["dr_lengths"] = test_dr_lengths;
         registry()["overrun_stream"] = test_overrun_stream;
         registry()["stream_wrap"] = test_stream_wrap;
         registry()["stream_phase_sweep"] = test_stream_phase_sweep;
+        registry()["rst_ack_slow_tck"] = test_rst_ack_slow_tck;
+        registry()["rst_ack_tck_restart"] = test_rst_ack_tck_restart;
+        // rst of the clk side in every master state, TCK at clk/4, clk/5 and clk/12, running,
+        // stopped in Run-Test/Idle, or parked in Pause-DR before the next Update.
+        for (const auto& ratio : {std::make_pair(std::string("r4"), 4.0), std::make_pair(std::string("r5"), 5.0),
+                                  std::make_pair(std::string("r12"), 12.0)}) {
+            const std::string tag = ratio.first;
+            const double value = ratio.second;
+            registry()["rst_sweep_" + tag] = [tag, value] {
+                return test_rst_sweep("rst_sweep_" + tag, value, SweepTck::kRunning);
+            };
+            registry()["rst_sweep_stop_" + tag] = [tag, value] {
+                return test_rst_sweep("rst_sweep_stop_" + tag, value, SweepTck::kStopped);
+            };
+            registry()["rst_sweep_park_" + tag] = [tag, value] {
+                return test_rst_sweep("rst_sweep_park_" + tag, value, SweepTck::kParked);
+            };
+        }
+        // The same sweeps at a random ratio from clk/4 to clk/12 and a random phase (fixed seed).
+        for (const SweepTck mode : {SweepTck::kRunning, SweepTck::kStopped, SweepTck::kParked}) {
+            const std::string kind = mode == SweepTck::kRunning ? "" : mode == SweepTck::kStopped ? "stop_" : "park_";
+            const std::string test_name = "rst_sweep_" + kind + "rand";
+            registry()[test_name] = [test_name, mode] {
+                std::mt19937_64 rng(4099 + g_run_options.seed);
+                const double ratio = 4.0 + double(rng() % 8000) / 1000.0;
+                const int64_t phase = int64_t(rng() % 79000) + 700;
+                return test_rst_sweep(test_name, ratio, mode, phase);
+            };
+        }
         // Port answering in 3 cycles (the guard's bound): the measured target at clk/4.
         registry()["stream_load_r4"] = [] { return test_stream_load("r4", 0, 3, 3); };
         registry()["stream_load_r5"] = [] { return test_stream_load("r5", 0, 3, 3); };
         registry()["stream_load_r8"] = [] { return test_stream_load("r8", 2, 1, 6); };
+        // The specification's margin: N = 2 also covers a port answering in 4 cycles.
+        registry()["stream_load_r4_l4"] = [] { return test_stream_load("r4_l4", 0, 4, 4); };
         registry()["stream_load_rand"] = [] { return test_stream_load("rand", 0, 1, 3); };
         for (const std::string& variant : kVariants) {
             registry()["tap_walk_" + variant] = [variant] { return test_tap_walk(variant); };
             registry()["access_basic_" + variant] = [variant] { return test_access_basic(variant); };
             registry()["random_ops_" + variant] = [variant] { return test_random_ops(variant); };
+        }
+        // The random run with the response hold check of the bench, at clk/4, clk/8 and
+        // clk/12 (slower than the limit, so legal).
+        for (const std::string& variant : {std::string("r4"), std::string("r8"), std::string("r12")}) {
+            registry()["random_ops_hold_" + variant] = [variant] { return test_random_ops(variant, true); };
         }
         for (const std::string& variant : {std::string("r4"), std::string("rand")}) {
             registry()["overrun_update_" + variant] = [variant] { return test_overrun_update(variant); };
