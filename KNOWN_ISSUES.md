@@ -15,7 +15,7 @@ Each line: what is missing, unmet or weak, and why.
 - The release draw's candidate grep was run once on the working tree before the control and data definitions were written, and its first five lines were seen then; the release draw gave the same five lines, classed data by the written rule. The selection otherwise followed the committed rule.
 - Each mutant runs against the default top-level build only (the `PROTECT_TOP` and small builds run only for mutants of `kite_guard.v`, through `test-top`); most die in the first top-level test (19 of 30 in `gcd_lat0` or `gcd_dbg_lat0`), so 29 killed at the top level says more about reach than about the depth of the suite.
 - Cover points count their event expression only; a weakened expression still counts as hit (shown by weakening one in a copy), so the cover table shows reach, not that each expression means what its name says.
-- `make test` and `make coverage` build the same models twice; on a 2-core CI machine the six targets are estimated at about 21 minutes, within the half hour with little margin.
+- `make test` and `make coverage` build the same models twice. On 8 idle cores the six CI targets took 18 minutes (lint 6 s, test 312 s, elab 1 s, formal 194 s, coverage 198 s, mutants 373 s); `make test` now includes the four companion blocks, and `make mutants` builds the top-level harness once per mutant (about 38 CPU-minutes), so on a 2-core CI machine the six are estimated beyond the half hour.
 - The bound trace checker checks the frozen trace's newest entry only in cycles where the register block's read index points at it; a fault there is caught through a read-out, not in the freeze cycle.
 - A trace re-arm and a reported refused bring-up fault in the same cycle cannot occur at the top level (one bring-up access outstanding); only the trace unit test exercises that rule.
 - The formal bring-up latency and core-cost proofs assume a zero-wait memory and a host that holds its request until `s_dbg_grant` and issues the next no earlier than the previous response; a request first presented in reset or outstanding across a reset is outside them, the latency with memory wait states is not proved (simulation measures it), and the bring-up grant's wait for the data phase is proved only by the bring-up port's unit proof.

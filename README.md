@@ -99,8 +99,8 @@ Besides `make test`, CI runs three sign-off targets, each failing on a miss:
   `tests/mutants/mutants.tsv` before the draw, each applied to its own copy and
   run against its unit test and against the whole default top-level harness:
   29 killed by the unit test and 29 by the top-level harness, 1 waived with its
-  reason (a reset value no output can show), none surviving; 476 s on a shared
-  8-core machine.
+  reason (a reset value no output can show), none surviving; 373 s on 8 idle
+  cores.
 
 What is not done yet is in the known-issues list, `KNOWN_ISSUES.md`.
 
