@@ -52,19 +52,17 @@ module kg_formal_twins_sva #(
   always_ff @(posedge clk) if (rst) seen_reset_reg <= 1'b1;
 
   logic port_ungranted;
-  // The core's hold rule from the core port alone, as the top checker models it: a paused
-  // cycle holds address, enables and a write's data; the next cycle presents them again (a
-  // continuation) or breaks the hold, by a change or by dropping the request.
-  logic core_paused_reg;
-  logic [ADDR_W-1:0] core_held_addr_reg;
-  logic [3:0] core_held_we_reg;
-  logic [31:0] core_held_wdata_reg;
-  logic core_drop_pending_reg;
-  logic core_protocol_reg;
-  logic core_same_place;
+  // The core's hold rule from the core port alone, the same model the top checker uses
+  // (kg_core_hold_model).
+  logic [3:0] core_held_we;
   logic core_continuation;
-  logic core_first;
   logic core_hold_break;
+  // Outputs of the shared model that only the top checker reads.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [31:0] core_held_wdata;
+  logic core_same_place;
+  logic core_first;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic core_data_break;
   logic core_read_continuation;
   logic core_protocol_now;
@@ -93,17 +91,29 @@ module kg_formal_twins_sva #(
   logic access_zero_wait_reg;
   logic access_paused_reg;
 
+  kg_core_hold_model #(
+      .ADDR_W(ADDR_W)
+  ) u_core_hold (
+      .clk(clk),
+      .rst(rst),
+      .s_core_req(s_core_req),
+      .s_core_addr_next(s_core_addr_next),
+      .s_core_we_next(s_core_we_next),
+      .s_core_wdata(s_core_wdata),
+      .s_core_grant(s_core_grant),
+      .hold_we(core_held_we),
+      .hold_wdata(core_held_wdata),
+      .same_place(core_same_place),
+      .continuation(core_continuation),
+      .first(core_first),
+      .hold_break(core_hold_break),
+      .data_break(core_data_break),
+      .protocol_now(core_protocol_now)
+  );
+
   always_comb begin
     port_ungranted = m_mem_req && !m_mem_grant;
-    core_same_place = core_paused_reg && s_core_req && (s_core_addr_next == core_held_addr_reg)
-        && (s_core_we_next == core_held_we_reg);
-    core_continuation = core_same_place &&
-        kg_write_data_held(core_held_we_reg, core_held_wdata_reg, s_core_wdata);
-    core_first = s_core_req && !core_continuation;
-    core_hold_break = core_paused_reg && !core_continuation;
-    core_data_break = core_same_place && !core_continuation;
-    core_read_continuation = core_continuation && (core_held_we_reg == 4'b0000);
-    core_protocol_now = core_first ? (core_hold_break || core_drop_pending_reg) : core_protocol_reg;
+    core_read_continuation = core_continuation && (core_held_we == 4'b0000);
     owner_dbg = (ungranted_prev_reg && !rst_prev_reg) ? owner_dbg_prev_reg
         : (dreq_valid && !(s_core_req && owner_dbg_prev_reg));
     dbg_ram_none = kg_in_ram(30'(s_dbg_addr), ADDR_W) &&
@@ -121,13 +131,6 @@ module kg_formal_twins_sva #(
   always_ff @(posedge clk) begin
     rst_prev_reg <= rst;
     ungranted_prev_reg <= port_ungranted;
-    // Held request: loaded in every paused cycle, read only while core_paused_reg is set.
-    if (s_core_req && !s_core_grant) begin
-      core_held_addr_reg <= s_core_addr_next;
-      core_held_we_reg <= s_core_we_next;
-      core_held_wdata_reg <= s_core_wdata;
-    end
-    if (s_core_req) core_protocol_reg <= core_protocol_now;
     if (rst && (!seen_reset_reg || !rst_prev_reg)) begin
       idle_window_reg <= 1'b1;
       idle_cycle_reg  <= 3'd0;
@@ -138,8 +141,6 @@ module kg_formal_twins_sva #(
       if (idle_cycle_reg == 3'(IdleBound)) idle_window_reg <= 1'b0;
     end
     if (rst) begin
-      core_paused_reg <= 1'b0;
-      core_drop_pending_reg <= 1'b0;
       owner_dbg_prev_reg <= 1'b0;
       quiet_reg <= 1'b1;
       host_waiting_reg <= 1'b0;
@@ -147,9 +148,6 @@ module kg_formal_twins_sva #(
       latency_active_reg <= 1'b0;
       access_open_reg <= 1'b0;
     end else begin
-      core_paused_reg <= s_core_req && !s_core_grant;
-      if (s_core_req) core_drop_pending_reg <= 1'b0;
-      else if (core_hold_break) core_drop_pending_reg <= 1'b1;
       owner_dbg_prev_reg <= owner_dbg;
       if (s_core_req || s_dbg_req) quiet_reg <= 1'b0;
       host_waiting_reg <= s_dbg_req && !s_dbg_grant;

@@ -1,3 +1,4 @@
+rtl/sva/kg_core_hold_model.sv
 rtl/sva/kg_req_classify_sva.sv
 rtl/sva/kg_req_check_sva.sv
 rtl/sva/kg_watchdog_sva.sv

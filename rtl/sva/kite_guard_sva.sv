@@ -61,13 +61,10 @@ module kite_guard_sva #(
   always_ff @(posedge clk) if (rst) seen_reset_reg <= 1'b1;
 
   logic port_ungranted;
-  // The core's hold rule, modelled from the core port alone rather than taken from the request
-  // checker: a paused cycle holds the request (a write's data too), and the next cycle either
-  // presents it again (a continuation) or breaks the hold; any other request is a first cycle.
-  logic core_paused_reg;
-  logic [ADDR_W-1:0] core_held_addr_reg;
-  logic [3:0] core_held_we_reg;
-  logic [31:0] core_held_wdata_reg;
+  // The core's hold rule, modelled from the core port alone (kg_core_hold_model) rather than
+  // taken from the request checker.
+  logic [3:0] core_held_we;
+  logic [31:0] core_held_wdata;
   logic core_same_place;
   logic core_continuation;
   logic core_first;
@@ -76,8 +73,6 @@ module kite_guard_sva #(
   logic core_read_data_change;
   // PROTOCOL is charged to a request that starts with a hold break or a pending drop, and kept
   // by its continuations; each request has one record, at its completion.
-  logic core_drop_pending_reg;
-  logic core_protocol_reg;
   logic core_protocol_now;
   logic port_alias;
   logic port_protected_write;
@@ -104,21 +99,33 @@ module kite_guard_sva #(
   logic [2:0] since_reset_reg;
   logic idle_seen_reg;
 
+  kg_core_hold_model #(
+      .ADDR_W(ADDR_W)
+  ) u_core_hold (
+      .clk(clk),
+      .rst(rst),
+      .s_core_req(s_core_req),
+      .s_core_addr_next(s_core_addr_next),
+      .s_core_we_next(s_core_we_next),
+      .s_core_wdata(s_core_wdata),
+      .s_core_grant(s_core_grant),
+      .hold_we(core_held_we),
+      .hold_wdata(core_held_wdata),
+      .same_place(core_same_place),
+      .continuation(core_continuation),
+      .first(core_first),
+      .hold_break(core_hold_break),
+      .data_break(core_data_break),
+      .protocol_now(core_protocol_now)
+  );
+
   always_comb begin
     port_ungranted = m_mem_req && !m_mem_grant;
     port_alias = kg_alias(30'(m_mem_addr), ADDR_W, RAM_BYTES_LOG2);
     port_protected_write = m_mem_req && (m_mem_we != 4'b0000) &&
         kg_protected_word(30'(m_mem_addr), ADDR_W, RAM_BYTES_LOG2, PROTECT_TOP);
-    core_same_place = core_paused_reg && s_core_req && (s_core_addr_next == core_held_addr_reg)
-        && (s_core_we_next == core_held_we_reg);
-    core_continuation = core_same_place &&
-        kg_write_data_held(core_held_we_reg, core_held_wdata_reg, s_core_wdata);
-    core_first = s_core_req && !core_continuation;
-    core_hold_break = core_paused_reg && !core_continuation;
-    core_data_break = core_same_place && !core_continuation;
-    core_read_data_change = core_same_place && (core_held_we_reg == 4'b0000)
-        && (s_core_wdata != core_held_wdata_reg);
-    core_protocol_now = core_first ? (core_hold_break || core_drop_pending_reg) : core_protocol_reg;
+    core_read_data_change = core_same_place && (core_held_we == 4'b0000)
+        && (s_core_wdata != core_held_wdata);
     core_armed_now = core_first ? protect_armed_reg : core_start_armed_reg;
     port_is_core_request = s_core_req && (m_mem_addr == s_core_addr_next)
         && (m_mem_we == s_core_we_next);
@@ -145,17 +152,8 @@ module kite_guard_sva #(
 
   always_ff @(posedge clk) begin
     if (core_first) core_start_armed_reg <= protect_armed_reg;
-    // Held request: loaded in every paused cycle, read only while core_paused_reg is set.
-    if (s_core_req && !s_core_grant) begin
-      core_held_addr_reg <= s_core_addr_next;
-      core_held_we_reg <= s_core_we_next;
-      core_held_wdata_reg <= s_core_wdata;
-    end
-    if (s_core_req) core_protocol_reg <= core_protocol_now;
     if (dbg_accept) dbg_start_armed_reg <= protect_armed_reg;
     if (rst) begin
-      core_paused_reg <= 1'b0;
-      core_drop_pending_reg <= 1'b0;
       ungranted_prev_reg <= 1'b0;
       owner_dbg_prev_reg <= 1'b0;
       host_waiting_reg <= 1'b0;
@@ -164,9 +162,6 @@ module kite_guard_sva #(
       since_reset_reg <= 3'd1;
       idle_seen_reg <= 1'b0;
     end else begin
-      core_paused_reg <= s_core_req && !s_core_grant;
-      if (s_core_req) core_drop_pending_reg <= 1'b0;
-      else if (core_hold_break) core_drop_pending_reg <= 1'b1;
       ungranted_prev_reg <= port_ungranted;
       owner_dbg_prev_reg <= owner_dbg;
       host_waiting_reg <= s_dbg_req && !s_dbg_grant;
@@ -239,7 +234,7 @@ module kite_guard_sva #(
       m_mem_we
   ) && ($stable(
       m_mem_wdata
-  ) || (!owner_dbg && core_continuation && (core_held_we_reg == 4'b0000)))))
+  ) || (!owner_dbg && core_continuation && (core_held_we == 4'b0000)))))
   else $error("top: memory-port request changed while un-granted");
 
   // A core owner that breaks its hold rule has its changed request forwarded with enables zero.
@@ -257,7 +252,7 @@ module kite_guard_sva #(
   else
     $error(
         "top: paused write's data changed %h -> %h, forwarded with enables %b",
-        core_held_wdata_reg,
+        core_held_wdata,
         s_core_wdata,
         m_mem_we
     );
