@@ -15,8 +15,13 @@ guard sees as ``s_core_req``, ``s_core_addr_next``, ``s_core_we_next`` and
 ``s_core_grant``). It drives nothing on that port. For every interrupt it
 measures, to the cycle, how long the core took to answer and how long the
 source stayed asserted after that, keeps per-line and global statistics with
-a latency histogram, and raises an alarm when a latency exceeds a threshold
-or a line is left unanswered.
+a latency histogram, and raises an alarm when a latency exceeds the line's
+threshold or a line is left unanswered. Each line can be disabled and has a
+threshold of its own.
+
+Release 1.0 (ID version 1.0) adds the per-line enable, the per-line latency
+threshold and the per-line alarm status to version 0.1; the ports are
+unchanged, the new controls are registers.
 
 The Plasma core takes every interrupt at one vector, byte address ``0x3C``
 (*Integration of the Plasma soft-core with the OPB bus*, section 2.5.2: the
@@ -38,13 +43,14 @@ Block diagram
    mon_grant -----+                                 +--> ki_line [0] ---+                  |
                   |                                 +--> ki_line [1] ---+  line events     |
    irq[IRQ_W-1:0] +---------------------------------+--> ...            +--(answered,      |
-                  |        limit                    +--> ki_line [n-1] -+   withdrawn,     |
+                  |  limit, line enable              +--> ki_line [n-1] -+   withdrawn,     |
                   |          ^                                          |   unanswered,    |
                   |          |                                          v   served, times) |
                   |          |                      ki_stats (statistics, histogram,      |
                   |          |                        alarm events, first-alarm record,   |
                   |          |                        cycle stamp)                         |
-                  |          |  threshold, bin width, clear   |   ^ status clear          |
+                  |          |  line thresholds, bin width,   |   ^ status clear          |
+                  |          |  clear                         |   |                        |
                   |          |                                v   |                        |
    s_apb_* <------+--------> ki_regs (APB completer, control, status, read mux) ---------+--> alarm_irq
                   +------------------------------------------------------------------------+
@@ -206,7 +212,8 @@ Each line has one measurement state:
    * - state
      - meaning
    * - IDLE
-     - no measurement; the line is low (or rises in this cycle)
+     - no measurement; the line is low or rises in this cycle, or it is
+       high but disabled or enabled while high (see Enable below)
    * - WAIT
      - the line rose and waits for a vector fetch: the line is *pending*
    * - SERVE
@@ -246,6 +253,27 @@ ended the line's previous measurement (withdrawn, served or overdue), so every
 rise starts a new measurement; a line low for a single cycle between two
 services gives two measurements.
 
+Enable. Bit *i* of LINE_EN (register) enables line *i*; out of reset every
+line is enabled. In a cycle *t* in which the bit is 0 the line has no event
+of any kind and is IDLE in *t + 1*, whatever its state: a measurement in
+flight (WAIT, SERVE or OVERDUE) is dropped and counted nowhere: not answered,
+not withdrawn, not unanswered, not served, no alarm, no statistic. A disabled
+line is never pending. Its previous sample still follows the line in every
+cycle, so a line enabled while it is high does not rise: it is measured from
+its next rise, never from the cycle of the enable (which is not the cycle the
+source asserted). A write of LINE_EN takes effect at the edge ending its
+access phase, so in the access-phase cycle itself the old value still
+applies: a fetch in that cycle still answers a line being disabled, and a
+rise in it is not seen by a line being enabled.
+
+::
+
+   cycle        r   r+1  ...  s   s+1  s+2  s+3
+   irq[i]      _/^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^   (high throughout)
+   APB                       <setup><access: LINE_EN bit i = 0>
+   LINE_EN[i]   1    1   ...  1    1    0    0
+   state       IDLE WAIT ... WAIT WAIT IDLE IDLE   (no event at s+2: dropped)
+
 Per line, in each cycle *t*, the first matching row applies:
 
 .. list-table::
@@ -255,6 +283,10 @@ Per line, in each cycle *t*, the first matching row applies:
      - condition in cycle *t*
      - event
      - next state
+   * - any
+     - LINE_EN bit *i* is 0
+     - none (a measurement in flight is dropped)
+     - IDLE
    * - IDLE
      - ``irq[i]`` high (a rise), ``LIMIT`` 0
      - unanswered, wait 0
@@ -285,7 +317,10 @@ Per line, in each cycle *t*, the first matching row applies:
      - IDLE
 
 The wait count ``t - r`` never exceeds ``LIMIT``, so it never saturates. The
-service count saturates at ``CNT_MAX``.
+service count saturates at ``CNT_MAX``. "A rise" in the IDLE rows is the
+sample rule of the Events section: ``irq[i]`` high in *t* and the previous
+sample low, the previous sample being taken in every cycle out of reset,
+enabled or not.
 
 Example: the line rises in cycle 10, the fetch of ``0x3C`` is paused in
 cycle 14 and granted in cycle 15, the handler clears the source and the line
@@ -382,12 +417,28 @@ Alarm
 
 Alarm events, per line and cycle:
 
-* LATENCY: an answered latency ``L > THRESHOLD`` (strictly greater; a latency
-  equal to the threshold raises nothing);
+* LATENCY: an answered latency of line *i* with ``L > LINE_THRESHOLD[i]``
+  (strictly greater; a latency equal to the line's threshold raises nothing);
 * UNANSWERED: the unanswered event above.
 
-An event sets its STATUS bit (sticky, write-one-to-clear). If a STATUS bit is
-written one in the cycle its event recurs, the bit stays set (set wins).
+A disabled line has no events, so it raises neither kind.
+
+Thresholds. Each line has its own LINE_THRESHOLD[i], ``CNT_W`` bits, reset to
+``CNT_MAX``, the reset value of THRESHOLD. A write to THRESHOLD sets THRESHOLD
+and every LINE_THRESHOLD[i] of lines 0 .. ``IRQ_W - 1`` to the written value at
+the same edge, so software written for one global threshold sees the
+behaviour of version 0.1; a later write to LINE_THRESHOLD[i] changes that line
+alone. THRESHOLD reads the value last written to it (or its reset value), not
+the lines' values. The alarm compares each line's latency with its
+LINE_THRESHOLD as registered in the cycle of the fetch.
+
+Status. An event sets its kind's bit in STATUS (LATENCY, UNANSWERED) and its
+line's bit of that kind in LINE_ALARM (``LATENCY[i]`` at bit *i*,
+``UNANSWERED[i]`` at bit 8 + *i*), so STATUS says which kinds occurred and
+LINE_ALARM which line had which kind. All are sticky and write-one-to-clear,
+each bit on its own: clearing LINE_ALARM bits does not clear STATUS, and the
+reverse. If a bit is written one in the cycle its event recurs, the bit stays
+set (set wins).
 
 First-alarm record (FIRST_INFO, FIRST_LATENCY, FIRST_STAMP, and STATUS.RECORD
 as its valid bit): captured by an alarm event while STATUS.RECORD is 0, or in
@@ -403,7 +454,8 @@ Cycle stamp: a free-running 32-bit counter, 0 in the first cycle out of reset,
 
 ``alarm_irq`` in cycle *t + 1* = CTRL.ALARM_EN and (STATUS.LATENCY or
 STATUS.UNANSWERED), both as registered in cycle *t*: one flop after the status.
-The status bits are set whether or not ALARM_EN is set, so software can poll.
+The status bits (STATUS and LINE_ALARM) are set whether or not ALARM_EN is
+set, so software can poll. LINE_ALARM does not drive ``alarm_irq``.
 
 Register map
 ============
@@ -439,8 +491,8 @@ fields and bits are ignored. Bits above a field's width read as zero.
    * - 0x000
      - ID
      - RO
-     - [31:16] block code ``0x4B49`` ("KI"), [15:8] major 0, [7:0] minor 1
-     - ``0x4B490001``
+     - [31:16] block code ``0x4B49`` ("KI"), [15:8] major 1, [7:0] minor 0
+     - ``0x4B490100``
    * - 0x004
      - CONFIG
      - RO
@@ -470,7 +522,8 @@ fields and bits are ignored. Bits above a field's width read as zero.
    * - 0x018
      - THRESHOLD
      - RW
-     - [CNT_W-1:0] latency alarm threshold
+     - [CNT_W-1:0] latency alarm threshold; a write also sets every
+       LINE_THRESHOLD[i]
      - ``CNT_MAX``
    * - 0x01C
      - BIN_WIDTH
@@ -557,12 +610,30 @@ fields and bits are ignored. Bits above a field's width read as zero.
      - RO
      - [CNT_W-1:0]
      - 0
+   * - 0x100
+     - LINE_EN
+     - RW
+     - [7:0] bit *i* enables line *i*
+     - 2\ :sup:`IRQ_W` - 1 (every line enabled)
+   * - 0x104
+     - LINE_ALARM
+     - W1C
+     - [7:0] LATENCY[i] at bit *i*, [15:8] UNANSWERED[i] at bit 8 + *i*
+     - 0
+   * - 0x120 + 4 *i*
+     - LINE_THRESHOLD[i], i = 0..7
+     - RW
+     - [CNT_W-1:0] latency alarm threshold of line *i*
+     - ``CNT_MAX``
 
-Offsets 0x054 to 0x05C and 0x0C0 to 0xFFC are unmapped (PSLVERR, read data
-zero). The per-line registers of lines ``IRQ_W`` .. 7 are mapped, read as zero
-and ignore writes, so software has one map for every build. The statistics
-registers (LAST .. UNANSWERED, HIST, LINE_*) are read-only; CMD.CLEAR_STATS
-clears them.
+Offsets 0x054 to 0x05C, 0x0C0 to 0x0FC, 0x108 to 0x11C and 0x140 to 0xFFC are
+unmapped (PSLVERR, read data zero). The per-line registers of lines ``IRQ_W``
+.. 7 (LINE_COUNT, LINE_MAX, LINE_THRESHOLD) are mapped, read as zero and
+ignore writes, and so do the bits of lines ``IRQ_W`` .. 7 in LINE_EN and
+LINE_ALARM, so software has one map for every build. The statistics
+registers (LAST .. UNANSWERED, HIST, LINE_COUNT, LINE_MAX) are read-only;
+CMD.CLEAR_STATS clears them. LINE_EN, LINE_ALARM and LINE_THRESHOLD are not
+statistics: the clear leaves them as they are.
 
 Units
 =====
@@ -576,8 +647,9 @@ Units
      - function
    * - ``ki_line``
      - ``CNT_W``
-     - in: ``clk``, ``rst``, ``irq_line``, ``vector_fetch``, ``limit``
-       [CNT_W]; out: ``pending``, ``ev_answered``, ``ev_withdrawn``,
+     - in: ``clk``, ``rst``, ``irq_line``, ``line_enable``,
+       ``vector_fetch``, ``limit`` [CNT_W]; out: ``pending``,
+       ``ev_answered``, ``ev_withdrawn``,
        ``ev_unanswered``, ``ev_served``, ``ev_latency`` [CNT_W],
        ``ev_service`` [CNT_W], ``answer_ready``
      - one line: previous sample, state register, wait/service counter; the
@@ -589,18 +661,22 @@ Units
      - ``IRQ_W``, ``CNT_W``
      - in: ``clk``, ``rst``, the ``ev_*`` vectors of all lines (latencies
        packed, line *i* at bits ``i*CNT_W``), ``answer_ready`` of all lines,
-       ``vector_fetch``, ``threshold``, ``bin_width``, ``clear_stats``,
-       ``record_clear``; out: every statistic, the alarm
-       events ``alarm_latency``, ``alarm_unanswered``, the record fields and
+       ``vector_fetch``, ``line_threshold`` (packed like the latencies),
+       ``bin_width``, ``clear_stats``, ``record_clear``; out: every
+       statistic, the alarm events ``alarm_latency``, ``alarm_unanswered``
+       and per line ``alarm_latency_lines`` [IRQ_W], the record fields and
        valid bit, the stamp
      - statistics, histogram, alarm events, first-alarm record, cycle stamp
    * - ``ki_regs``
      - ``IRQ_W``, ``CNT_W``
      - in: ``clk``, ``rst``, APB inputs, statistics, record, stamp, pending,
-       alarm events; out: ``s_apb_prdata``, ``s_apb_pready``,
-       ``s_apb_pslverr``, ``limit``, ``threshold``, ``bin_width``,
-       ``clear_stats``, ``record_clear``, ``alarm_irq``
-     - APB completer, CTRL and STATUS, read multiplexer, ``alarm_irq`` flop
+       alarm events (per kind, and per line: ``alarm_latency_lines``,
+       ``ev_unanswered``); out: ``s_apb_prdata``, ``s_apb_pready``,
+       ``s_apb_pslverr``, ``limit``, ``line_enable`` [IRQ_W],
+       ``line_threshold`` [IRQ_W*CNT_W], ``bin_width``, ``clear_stats``,
+       ``record_clear``, ``alarm_irq``
+     - APB completer, CTRL, STATUS, LINE_EN, LINE_ALARM and the thresholds,
+       read multiplexer, ``alarm_irq`` flop
    * - ``kite_irqmon``
      - all
      - the top-level ports
@@ -615,7 +691,8 @@ each histogram bin are kept as a base register plus the previous cycle's total
 still to be added, and read as the saturated sum of the two, which equals the
 statistic as defined above in every cycle. The answered-latency sums are formed
 from ``answer_ready`` while the address compare of the fetch settles; the fetch
-gates them last.
+gates them last. Each line's threshold compare is between registered values
+(its wait count and its LINE_THRESHOLD); the fetch only gates the result.
 Constants (offsets, field positions, state codes, ID, parameter bounds, reset
 values) are in ``rtl/kite_irqmon/ki_defs.vh``, included in each module after
 its port list.
@@ -629,14 +706,24 @@ properties, reset-qualified):
 * every pending line has a running measurement: a line in WAIT was high in
   the cycle before, its wait count is at least 1 and grows by one in every
   cycle it stays in WAIT;
-* a measurement ends only at a vector fetch, a fall, or the limit: WAIT to
-  SERVE only with ``vector_fetch``, WAIT or SERVE or OVERDUE to IDLE only with
-  the line low, WAIT to OVERDUE only with the wait at ``LIMIT`` or above;
+* a measurement ends only at a vector fetch, a fall, the limit or a disable:
+  WAIT to SERVE only with ``vector_fetch``, WAIT or SERVE or OVERDUE to IDLE
+  only with the line low or disabled, WAIT to OVERDUE only with the wait at
+  ``LIMIT`` or above; a disabled line has no event and is IDLE next;
+* the line's events against a second, independent implementation in the
+  checker (its own previous sample, an open-measurement flag and the age
+  ``t - r`` of the rise): the answered, withdrawn and unanswered events
+  and the latency, exactly as the Measurement section defines them (the
+  concurrent twins of the sign-off properties below);
 * counters never wrap: each statistic counter, SUM and the service counter
   are never followed by a smaller value except at reset or a clear;
-* alarm: ``alarm_irq`` high implies an alarm status bit was set in the cycle
-  before; the first-alarm record never changes while valid except on its
-  clear;
+* alarm: a latency alarm of a line exactly when its answered latency is above
+  its LINE_THRESHOLD; ``alarm_irq`` high implies an alarm status bit was set
+  in the cycle before; a LINE_ALARM bit is set by its line's event of its kind
+  and falls only on a write of one; the first-alarm record never changes while
+  valid except on its clear;
+* WITHDRAWN and UNANSWERED grow by exactly the number of this cycle's
+  withdrawn and unanswered lines, unless saturated or cleared;
 * APB: ``s_apb_pready`` high; ``s_apb_prdata`` and ``s_apb_pslverr`` zero
   outside an access phase; the requester keeps ``paddr``, ``pwrite`` and
   ``pwdata`` stable from setup to access phase (checked as an assumption on
@@ -653,8 +740,19 @@ value (``alarm_irq`` 0, ``s_apb_prdata`` 0, ``s_apb_pslverr`` 0).
 
 No output depends combinationally on an input (``s_apb_pready`` is a
 constant), so the block adds no feed-through path; input-to-flop paths have
-the 14 ns left after the 6 ns input delay at 50 MHz. Everything fits in flops
-(about 1,000 with the defaults and eight lines).
+the 14 ns left after the 6 ns input delay at 50 MHz. Everything is in flops;
+the Cell cost section gives the counts.
+
+Cell cost
+=========
+
+Target: fewer than 10,000 cells at the default parameters (sky130hd, the
+synthesis of ``make synth-kite_irqmon``). Version 0.1 was 7,144 cells with 703
+flops, most of it statistics. The cost of each statistic is measured on the
+release 1.0 RTL, from the synthesis report of the flow's synthesis step: the
+whole block, and one build per statistic with that statistic's registers held
+at their clear value (synthesis then removes its logic and its read-multiplexer
+input).
 
 Targets
 =======
@@ -684,9 +782,11 @@ The reference model (``tests/kite_irqmon/ki_model.*``) is written from this
 specification. The bench runs it beside the design on the same inputs and
 compares ``alarm_irq``, ``s_apb_prdata``, ``s_apb_pready`` and
 ``s_apb_pslverr`` in every cycle after the first reset; every run starts from
-random initial state. Three builds: the defaults; ``IRQ_W`` 8 with ``CNT_W``
-20; and ``IRQ_W`` 3, ``CNT_W`` 4, ``ADDR_W`` 12, ``VECTOR_ADDR`` 5, whose
-counters saturate within a short test.
+random initial state. Four builds: the defaults; ``IRQ_W`` 8 (the largest) with
+``CNT_W`` 20; ``IRQ_W`` 3, ``CNT_W`` 4, ``ADDR_W`` 12, ``VECTOR_ADDR`` 5,
+whose counters saturate within a short test; and ``IRQ_W`` 1 (the smallest)
+at the other defaults. Every test that applies to a build runs in it; a test
+that needs two lines says so and is skipped only in the ``IRQ_W`` 1 build.
 
 .. list-table::
    :header-rows: 1
@@ -749,6 +849,33 @@ counters saturate within a short test.
    * - ``irq_param_checks``
      - each out-of-range parameter stops elaboration with its module name;
        each bound elaborates
+   * - ``irq_line_enable``
+     - a disabled line rises, waits, is fetched and falls with no event, no
+       statistic, not pending and no alarm of either kind; a line enabled
+       while high is not measured until its next rise; a line enabled while
+       low is measured from its rise; the access-phase cycle of a LINE_EN
+       write still has the old value (a fetch in it answers, a rise in it is
+       not seen by a line being enabled); bits of lines ``IRQ_W`` .. 7 read
+       zero
+   * - ``irq_line_disable_mid``
+     - a line disabled in WAIT, in SERVE and in OVERDUE: dropped, counted
+       nowhere (WITHDRAWN, UNANSWERED, COUNT, SERVICE_* and the histogram
+       unchanged), no alarm, PENDING clear; re-enabled and measured again;
+       other lines measured as usual meanwhile; a disable in the cycle a
+       line would become unanswered raises nothing
+   * - ``irq_line_threshold``
+     - each line's alarm exactly above its own LINE_THRESHOLD, none at it;
+       a THRESHOLD write sets every line's, a LINE_THRESHOLD write one line's,
+       THRESHOLD reads its own last value; LINE_ALARM bits per line and kind,
+       write-one-to-clear each on its own, set wins, STATUS unaffected by a
+       LINE_ALARM clear and the reverse; the record's line and kind
+   * - ``irq_random_1``, ``irq_random_2`` (extended)
+     - as above, with writes of LINE_EN, LINE_ALARM and LINE_THRESHOLD in the
+       random register traffic
+   * - ``irq_gcd_zero_wait``, ``irq_gcd_random_wait`` (extended)
+     - as above, with a different LINE_THRESHOLD per line and one line
+       disabled and re-enabled at random times; the event log leaves a
+       dropped measurement out
 
 The MIPS-I model enters an interrupt as the Plasma core does (*Integration of
 the Plasma soft-core with the OPB bus*, section 2.5.2: handler at ``0x3C``,
@@ -758,3 +885,79 @@ slot, and the handler returns with ``jr`` to EPC, re-enabling interrupts in
 the delay slot. The handler uses ``$k0`` and ``$k1``, the registers kept for
 interrupts (*Plasma processor laboratory guide: GCD experiment*, section 2).
 Not tested: the 32-bit stamp wrapping (2\ :sup:`32` cycles).
+
+Existing tests that release 1.0 changes: ``irq_reset_values`` and
+``irq_apb_map`` (the ID reads ``0x4B490100``; LINE_EN, LINE_ALARM and
+LINE_THRESHOLD are mapped, with their reset values), and ``irq_random_1`` and
+``irq_random_2`` (their random reads and writes reach the new offsets, which
+the model must know).
+
+Sign-off: formal properties
+---------------------------
+
+SymbiYosys proves each property below (immediate assertions, as Yosys reads
+them), and each has a concurrent twin in the bound checkers, run in every
+simulation under ``--assert``. "Age" is ``t - r``, counted by the property's
+own harness from the line's rise (``irq[i]`` high after a low sample, line
+enabled), not read from the design's wait count. Each proof comes with a
+cover run that reaches its condition.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - exact meaning
+     - concurrent twin
+     - cover
+   * - answered latency
+     - in every cycle in which line *i* is answered, ``ev_latency`` of line
+       *i* equals the number of cycles from its rise to this vector fetch
+       (``f - r``, at least 1, at most LIMIT); and line *i* is answered
+       exactly when a measurement of it is open, the line is high and
+       enabled, this cycle is a vector fetch, it is not the cycle of the
+       rise, and the age is at most LIMIT
+     - ``ki_line_sva`` ``a_line_latency_exact``, ``a_line_answered_rule``
+     - ``c_line_answered``, ``c_line_answered_at_limit``
+   * - withdrawn once, never measured
+     - a line that falls while its measurement is open (and is enabled) is
+       counted withdrawn in the cycle of the fall, exactly once for that rise,
+       and has no answered, unanswered or served event and no latency before
+       its next rise; WITHDRAWN grows by the number of withdrawn lines of the
+       cycle (unless saturated or cleared)
+     - ``ki_line_sva`` ``a_line_withdrawn_rule``, ``a_line_withdrawn_once``;
+       ``ki_stats_sva`` ``a_stats_withdrawn_count``
+     - ``c_line_withdrawn``, ``c_line_withdrawn_at_fetch``
+   * - unanswered at its limit
+     - an open, enabled, high, un-answered line is flagged unanswered in the
+       first cycle its age reaches LIMIT, and only then: with LIMIT unchanged
+       since the rise, in exactly cycle ``r + LIMIT``, with latency field
+       equal to LIMIT; never for an answered, withdrawn or disabled line;
+       UNANSWERED grows by the number of such lines
+     - ``ki_line_sva`` ``a_line_unanswered_rule``,
+       ``a_line_unanswered_at_limit``; ``ki_stats_sva``
+       ``a_stats_unanswered_count``
+     - ``c_line_unanswered``, ``c_line_unanswered_limit_zero``
+   * - histogram sum
+     - while COUNT is below ``CNT_MAX`` the eight bins add up to COUNT (bins
+       and COUNT read as the registers give them)
+     - ``ki_stats_sva`` ``a_stats_hist_total``
+     - ``c_stats_two_answered``, ``c_stats_open_bin``
+   * - alarm exactly above the threshold
+     - a latency alarm event of line *i* in a cycle exactly when line *i* is
+       answered with a latency above its LINE_THRESHOLD; ``alarm_latency`` is
+       the OR over the lines; an answered latency equal to the threshold
+       raises none
+     - ``ki_stats_sva`` ``a_stats_alarm_above_threshold``
+     - ``c_stats_latency_at_threshold``, ``c_stats_latency_above_threshold``
+   * - disabled line quiet
+     - a line whose LINE_EN bit is 0 has no event and is IDLE in the next
+       cycle
+     - ``ki_line_sva`` ``a_line_disabled_quiet``
+     - ``c_line_disabled_in_wait``, ``c_line_disabled_in_serve``
+
+The proofs run on ``ki_line`` (free inputs: the line, the enable, the fetch,
+LIMIT) and on ``ki_stats`` (free line events constrained as ``ki_line`` gives
+them: at most one event per line and cycle, answered only with a latency of
+at least 1) at ``CNT_W`` 4 and ``IRQ_W`` 2; no property depends on a width
+beyond its counters' range. Every assertion is proved unbounded (abc pdr) and
+every cover run is bounded.

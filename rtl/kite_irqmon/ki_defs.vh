@@ -26,10 +26,10 @@ localparam [1:0] KI_LINE_WAIT = 2'd1;
 localparam [1:0] KI_LINE_SERVE = 2'd2;
 localparam [1:0] KI_LINE_OVERDUE = 2'd3;
 
-// ID register: block code "KI", version 0.1.
+// ID register: block code "KI", version 1.0.
 localparam [15:0] KI_ID_BLOCK = 16'h4B49;
-localparam [7:0] KI_ID_MAJOR = 8'd0;
-localparam [7:0] KI_ID_MINOR = 8'd1;
+localparam [7:0] KI_ID_MAJOR = 8'd1;
+localparam [7:0] KI_ID_MINOR = 8'd0;
 localparam [31:0] KI_ID_VALUE = {KI_ID_BLOCK, KI_ID_MAJOR, KI_ID_MINOR};
 
 // Register byte offsets (12-bit APB address space, word aligned).
@@ -60,8 +60,15 @@ localparam [11:0] KI_OFF_HIST_BASE = 12'h060;
 localparam [11:0] KI_OFF_LINE_BASE = 12'h080;
 localparam [11:0] KI_OFF_LINE_STRIDE = 12'h008;
 localparam [11:0] KI_OFF_LINE_MAX_DELTA = 12'h004;
-// First offset above the per-line registers; it and all above are unmapped.
+// First offset above the per-line statistics; from it up to KI_OFF_LINE_EN is unmapped.
 localparam [11:0] KI_OFF_MAP_END = 12'h0C0;
+// Per-line control: enables, per-line alarm status, and LINE_THRESHOLD[i] at
+// KI_OFF_LINE_THRESHOLD_BASE + 4*i, i = 0..7. The gap between the two groups, and
+// KI_OFF_LINE_THRESHOLD_END with all above it, are unmapped.
+localparam [11:0] KI_OFF_LINE_EN = 12'h100;
+localparam [11:0] KI_OFF_LINE_ALARM = 12'h104;
+localparam [11:0] KI_OFF_LINE_THRESHOLD_BASE = 12'h120;
+localparam [11:0] KI_OFF_LINE_THRESHOLD_END = 12'h140;
 
 // CONFIG fields.
 localparam integer KI_CONFIG_IRQ_W_LSB = 0;
@@ -78,6 +85,11 @@ localparam integer KI_STATUS_UNANSWERED_BIT = 1;
 localparam integer KI_STATUS_RECORD_BIT = 2;
 localparam integer KI_STATUS_PENDING_LSB = 8;
 
+// LINE_EN fields: bit i enables line i; LINE_ALARM fields: write-one-to-clear, bit i per line.
+localparam integer KI_LINE_EN_LSB = 0;
+localparam integer KI_LINE_ALARM_LATENCY_LSB = 0;
+localparam integer KI_LINE_ALARM_UNANSWERED_LSB = 8;
+
 // CMD fields.
 localparam integer KI_CMD_CLEAR_STATS_BIT = 0;
 
@@ -87,7 +99,8 @@ localparam integer KI_FIRST_KIND_BIT = 8;
 localparam KI_KIND_LATENCY = 1'b0;
 localparam KI_KIND_UNANSWERED = 1'b1;
 
-// Reset value of BIN_WIDTH; LIMIT, THRESHOLD and MIN reset to all ones of CNT_W.
+// Reset value of BIN_WIDTH; LIMIT, THRESHOLD, every LINE_THRESHOLD and MIN reset to all ones
+// of CNT_W; LINE_EN resets to every line enabled.
 localparam integer KI_BIN_WIDTH_RESET = 8;
 
 /* verilator lint_on UNUSEDPARAM */
