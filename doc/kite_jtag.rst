@@ -11,9 +11,16 @@ Purpose
 
 kite-jtag connects a JTAG probe to the guard's bring-up port. It is a debug
 test access port (TAP): the IEEE 1149.1 sixteen-state controller, a 5-bit
-instruction register and five data registers, through which a host reads and
+instruction register and six data registers, through which a host reads and
 writes any word the bring-up port reaches (RAM, the guard's register window)
 and streams a program into RAM at one word per short scan.
+
+Beside the bring-up path the TAP gives a host what a debug module gives: a
+core-reset request (``core_rst_req``, a system-reset request for the core
+alone, held until the host clears it) so that a program is loaded with the
+core held and then released, and the system's status levels (``sys_status``:
+in the subsystem the core held in reset, the guard's fault, its frozen trace,
+the lockstep error) read with no memory access.
 
 It is not a boundary-scan TAP: there is no boundary register, no EXTEST or
 SAMPLE, and no compliance claim. Only the controller, the instruction-register
@@ -44,7 +51,7 @@ Block diagram
    tms ---> kj_tap_ctrl (state, posedge)                          |
                | state decodes                                    |
    tdi ---> kj_ir (shift posedge, instruction negedge)            |
-   tdi ---> kj_dr (BYPASS, IDCODE, ACCESS, STREAM, STATUS shift,  |
+   tdi ---> kj_dr (BYPASS, IDCODE, ACCESS, STREAM, STATUS, SYSCTL |
                |   capture and shift on posedge)                  |
                | dr_value               ^ cap_access/stream/status|
                v                        |                         |
@@ -62,7 +69,16 @@ Block diagram
                v                                                  |                              --> busy
    tdo, tdo_oe <-- falling-edge flops in kite_jtag               |
 
-Five signal groups cross between the domains, and only these:
+The core-reset request and the system status cross outside the handshake
+(groups 6 and 7 below); the diagram leaves them out:
+
+::
+
+   tck domain                                                |  clk domain
+   kj_sysctl (negedge): core_reset --------------------------(6)--> kj_sync2_noreset --> core_rst_req
+        ^ status_sync[i] <-- kj_tck_sync2 (one per bit) <-----(7)-- sys_status[i] (from the system)
+
+Seven signal groups cross between the domains, and only these:
 
 1. ``req_level``, one bit, through ``kj_sync2`` (two ``clk`` flops);
 2. the request payload ``req_addr``, ``req_we``, ``req_wdata``: not
@@ -77,7 +93,14 @@ Five signal groups cross between the domains, and only these:
 5. the response ``resp_rdata``, ``resp_code``: not synchronized, written by the
    ``clk`` side only at the edge that raises ``ack`` for a request it issued
    since its last reset, and sampled by the ``tck`` side only while it sees
-   ``ack`` high through its synchronizer.
+   ``ack`` high through its synchronizer;
+6. ``core_reset``, one bit from a falling-edge ``tck`` flop, through
+   ``kj_sync2_noreset`` (two ``clk`` flops without a reset) to
+   ``core_rst_req``;
+7. ``sys_status``, ``SYS_STATUS_W`` independent levels from the system, each
+   through its own ``kj_tck_sync2`` (two rising-edge ``tck`` flops). The bits
+   are separate flags, not one value: a capture may show one bit's change a
+   ``tck`` edge before another's.
 
 No other signal passes between the domains. ``trst_n`` enters only through
 ``kj_reset_sync``.
@@ -93,20 +116,53 @@ Parameters
      - legal range
      - meaning
    * - ``IDCODE``
-     - ``32'h04B4_A001``
+     - ``32'h44B4_A001``
      - any 32-bit value with bit 0 set
-     - value captured by the IDCODE register (version 0, part ``0x4B4A``
+     - value captured by the IDCODE register (version 1.0, part ``0x4B4A``
        "KJ", manufacturer field zero: this is not a registered JEDEC code)
    * - ``ADDR_W``
      - 30
      - 12 .. 30
      - word-address width of ``m_dbg_addr``, the same as the guard's
        ``ADDR_W``
+   * - ``SYS_STATUS_W``
+     - 4
+     - 1 .. 8
+     - number of ``sys_status`` levels
 
 A parameter outside its range stops elaboration in ``kite_jtag``: the check
 instantiates a module that does not exist, named after the broken rule,
-``kite_jtag_IDCODE_bit0_clear`` or ``kite_jtag_ADDR_W_out_of_range``, so every
-tool stops with that name in its message (the guard's style).
+``kite_jtag_IDCODE_bit0_clear``, ``kite_jtag_ADDR_W_out_of_range`` or
+``kite_jtag_SYS_STATUS_W_out_of_range``, so every tool stops with that name in
+its message (the guard's style).
+
+Version. The block's version is the IDCODE version field, bits 31:28, as
+major (bits 31:30) and minor (bits 29:28): release 1.0 is ``4'b0100``, so the
+default IDCODE is ``32'h44B4_A001``. An integrator who sets ``IDCODE`` to a
+code of its own sets the version field too; the block has no other ID
+register.
+
+.. list-table:: IDCODE fields (default)
+   :header-rows: 1
+
+   * - bits
+     - field
+     - default
+   * - 31:30
+     - version, major
+     - 1
+   * - 29:28
+     - version, minor
+     - 0
+   * - 27:12
+     - part number
+     - ``0x4B4A`` ("KJ")
+   * - 11:1
+     - manufacturer
+     - 0 (not a JEDEC code)
+   * - 0
+     - fixed
+     - 1
 
 The address field of the ACCESS register is 30 bits whatever ``ADDR_W`` is, so
 a host uses one register layout for every build; bits ``29:ADDR_W`` of a
@@ -156,7 +212,15 @@ Top-level ports
      - 1
      - async
      - TAP reset, active low; asserts asynchronously, releases synchronously
-       to ``tck``
+       to ``tck``; must be low at power-up (section "Reset")
+   * - ``sys_status``
+     - in
+     - ``SYS_STATUS_W``
+     - async
+     - status levels from the system (from the ``clk`` domain or anywhere),
+       synchronized into ``tck`` inside the block and read in SYSCTL and
+       STATUS; in the subsystem {lockstep error, guard ``trace_frozen``,
+       guard ``fault``, core held in reset}, bit 0 the core in reset
    * - ``clk``
      - in
      - 1
@@ -211,14 +275,26 @@ Top-level ports
      - out
      - 1
      - clk
-     - decoded from the master's state register alone: high while the
-       ``clk`` side is not idle (leaving reset, issuing, waiting for a
-       response, or holding a response for the ``tck`` side); a system may use
-       it to keep a clock request or a low-power mode off
+     - registered: high while the ``clk`` side is not idle (leaving reset,
+       issuing, waiting for a response, or holding a response for the ``tck``
+       side); a system may use it, in any domain, to keep a clock request or
+       a low-power mode off
+   * - ``core_rst_req``
+     - out
+     - 1
+     - clk
+     - registered level: the host's core-reset request (section "SYSCTL"),
+       high to hold the core in reset; unaffected by ``rst``
 
 ``m_dbg_addr``, ``m_dbg_we`` and ``m_dbg_wdata`` keep the last request's
 values while ``m_dbg_req`` is low; they are data registers without reset and
 carry no meaning then.
+
+``busy`` comes from its own flop, loaded at every ``clk`` edge with "the next
+master state is not IDLE" (and set by ``rst``): it changes at the same edge as
+the master's state, so it rises at the edge that raises ``m_dbg_req`` (2 to 4
+*C* after a launch) and falls at the edge at which the master returns to IDLE;
+no cycle is added, and no decode of several flops reaches the port.
 
 Master-port protocol
 --------------------
@@ -359,7 +435,11 @@ edge in Test-Logic-Reset and asynchronously by ``tap_rst``.
    * - STATUS
      - ``5'b01010``
      - STATUS
-     - 24
+     - 32
+   * - SYSCTL
+     - ``5'b01011``
+     - SYSCTL
+     - 16
    * - BYPASS
      - ``5'b11111`` and every other code, ``5'b00000`` included
      - BYPASS
@@ -481,7 +561,7 @@ Capture-DR of STREAM while the previous access is BUSY is an overrun (below):
 a stream has no way to poll, so a capture that would lose the previous
 access's status or read data stops the stream instead.
 
-STATUS (24 bits)
+STATUS (32 bits)
 ----------------
 
 .. list-table::
@@ -527,12 +607,136 @@ STATUS (24 bits)
      - RO
      - DONE responses since the TAP reset or the last clear, modulo 65,536
        (it wraps, so a host checks a load of any length against its own count)
+   * - 31:24
+     - ``sys_status``
+     - RO
+     - the synchronized ``sys_status`` levels (section "SYSCTL"), zero above
+       ``SYS_STATUS_W``
 
 A STATUS scan clears: Update-DR of STATUS clears each W1C flag whose bit was
 shifted in as 1, and ``count`` if bit 7 was 1; bits shifted in as 0 change
 nothing, so a scan of zeros only reads. An event at the same falling edge as
 the clear wins: a flag set by it stays set, and a response counted at that
 edge makes the count 1.
+
+SYSCTL (16 bits): core-reset request and system status
+-------------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - shifted in (Update)
+     - captured
+   * - 0
+     - ``core_reset_set``: 1 sets the request
+     - ``core_reset``: the request as the ``tck`` side holds it
+   * - 1
+     - ``core_reset_clear``: 1 clears the request
+     - zero
+   * - 7:2
+     - ignored (shift zeros)
+     - zero
+   * - 15:8
+     - ignored (shift zeros)
+     - ``sys_status``, synchronized, zero above ``SYS_STATUS_W``
+
+Update-DR of SYSCTL acts on the two low bits, and on nothing else:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``core_reset_clear``, ``core_reset_set``
+     - request after the Update
+   * - 0, 0
+     - unchanged (a scan of zeros only reads)
+   * - 0, 1
+     - set
+   * - 1, 0
+     - cleared
+   * - 1, 1
+     - unchanged: a disconnected TDI, pulled up as IEEE 1149.1 asks, shifts
+       all ones, and must neither hold nor release the core
+
+The request is a falling-edge ``tck`` flop in ``kj_sysctl``, written only at
+an Update-DR of SYSCTL and cleared by every TAP reset (TRST* asynchronously,
+and each falling edge in Test-Logic-Reset). It is independent of the access
+path: no overrun, refusal or access state changes it, and it changes none of
+them. It leaves the block as ``core_rst_req`` through ``kj_sync2_noreset``
+(section "Core-reset request"), so a host that sets it, loads a program
+through ACCESS and STREAM and clears it has run the program from reset.
+
+A host reads back whether the request has taken effect from the system's
+status: in the subsystem ``sys_status`` bit 0 is the core held in reset, and
+it is in both SYSCTL and STATUS, so the same scan that ends a load shows it.
+
+Core-reset request
+------------------
+
+Rule: ``rst`` never changes ``core_rst_req``. The two ``clk`` flops that
+carry the request have no reset at all; at every ``clk`` edge, ``rst`` high or
+low, they shift the ``tck`` side's request along. Their value is the TAP
+reset's: the TAP reset clears the source, and two ``clk`` edges later the
+flops show it. So:
+
+* a system that wires ``core_rst_req`` into the core's reset, and into nothing
+  else, holds the core for exactly as long as the host asks;
+* a system reset (``rst``) while the core is held neither releases the core
+  nor disturbs the request; the ``clk`` side of the loader restarts through
+  FLUSH and RESYNC (section "Reset") while ``core_rst_req`` stays high;
+* even a system that also drives ``rst`` from ``core_rst_req`` stays held
+  until the host clears the request, and then leaves reset: the request's
+  path passes through no flop that ``rst`` resets.
+
+A TAP reset releases the core. Test-Logic-Reset is the state in which the
+test logic leaves the system to run normally (IEEE 1149.1), and it is where
+the TAP goes at power-up, when a probe asserts TRST* on detach, or when TMS
+floats high with TCK running: in each of these a held core must run. A host
+that holds the core therefore never passes through Test-Logic-Reset until it
+means to release it.
+
+.. list-table:: Latency of ``core_rst_req`` (*C* the ``clk`` period)
+   :header-rows: 1
+
+   * - event
+     - ``core_rst_req`` follows
+   * - Update-DR of SYSCTL (set or clear), falling ``tck`` edge
+     - at the second ``clk`` edge after that falling edge (the third if the
+       first flop goes metastable): more than 1 *C*, at most 2 *C* plus the
+       crossing delay (3 *C* plus it if metastable; the delay is bounded to
+       half a *C*, section "Timing and implementation")
+   * - TRST* low (no ``tck`` needed)
+     - as above, counted from ``trst_n`` falling (plus the reset's own
+       propagation through ``kj_reset_sync``)
+   * - Test-Logic-Reset
+     - as above, counted from the first falling ``tck`` edge in
+       Test-Logic-Reset
+   * - ``rst``
+     - no effect
+
+Power-up. The ``clk`` flops start unknown and show the ``tck`` side's request
+from the second ``clk`` edge on; the ``tck`` side's request is defined from
+the first TAP reset. IEEE 1149.1 asks for a TAP reset at power-up, and this
+block needs one: ``trst_n`` must be low at power-up, for at least two ``clk``
+cycles while ``rst`` is high (for example TRST* driven low by the power-on
+reset as well as by the probe). A board that ties TRST* high and has no probe
+attached would leave the request unknown, possibly holding the core for ever;
+five TCKs with TMS high reach Test-Logic-Reset too, but no TCK runs without a
+probe. A system whose core reset is "``rst`` or ``core_rst_req``" is held by
+``rst`` in the meantime.
+
+System status
+-------------
+
+Each ``sys_status`` bit passes through its own ``kj_tck_sync2`` (rising
+``tck`` edges, cleared by the TAP reset). A level that is stable before a rising
+``tck`` edge *k* is in the synchronizer's output after edge *k* + 1 and is
+captured by a Capture-DR of SYSCTL or STATUS at edge *k* + 2 or later (*k* +
+3 if the first flop goes metastable). With TCK stopped the synchronizers stop
+too; the first captures after a restart may show levels up to two edges old.
+A level that pulses between captures may be missed: ``sys_status`` carries
+levels (sticky ones, in the subsystem, except the core-in-reset bit), not
+events.
 
 Request holder and events
 =========================
@@ -675,7 +879,14 @@ Two reset domains:
   edges. This is the project's one asynchronous reset. Test-Logic-Reset itself
   resets the holder (step 1 above) and the instruction on its falling edges.
 * ``clk`` side: ``rst``, synchronous, as in every other block. The ``clk``
-  flops of the synchronizers reset with it.
+  flops of the request synchronizer (``kj_sync2``) reset with it; the two
+  flops of ``kj_sync2_noreset`` that carry the core-reset request do not, by
+  the rule of section "Core-reset request".
+
+What each reset does to the new outputs: a TAP reset clears the core-reset
+request (``core_rst_req`` falls two to three ``clk`` edges later, section
+"Core-reset request") and the ``sys_status`` synchronizers; ``rst`` sets
+``busy`` (the master is in FLUSH) and leaves ``core_rst_req`` alone.
 
 The data and instruction shift registers hold data only and have no reset:
 Capture-DR and Capture-IR load them before a scan shifts them out.
@@ -815,7 +1026,8 @@ controller is in that state).
 shift register).
 
 ``kj_dr`` (``IDCODE``): ``tck``, ``tdi``, ``instruction`` [5], ``capture_dr``,
-``shift_dr``, ``cap_access`` [68], ``cap_stream`` [38], ``cap_status`` [24];
+``shift_dr``, ``cap_access`` [68], ``cap_stream`` [38], ``cap_status`` [32],
+``cap_sysctl`` [16];
 outputs ``dr_tdo`` (bit 0 of the selected register) and ``dr_value`` [68] (the
 shift register; bits *L*-1..0 of the selected register hold what was shifted
 in). BYPASS and IDCODE are inside.
@@ -824,11 +1036,22 @@ in). BYPASS and IDCODE are inside.
 ``capture_dr``, ``update_dr``, ``instruction`` [5], ``dr_value`` [68],
 ``ack_sync``, ``lost_sync``, ``resp_rdata`` [32], ``resp_code`` [2]; outputs
 ``req_level``, ``req_addr`` [AW], ``req_we`` [4], ``req_wdata`` [32],
-``cap_access`` [68], ``cap_stream`` [38], ``cap_status`` [24]. All its flops
-are on the falling edge.
+``cap_access`` [68], ``cap_stream`` [38], ``cap_status`` [24] (STATUS bits
+23:0; the top level adds ``status_field`` above them). All its flops are on
+the falling edge.
 
 ``kj_sync2``: ``clk``, ``rst``, ``async_in``, ``sync_out`` (two flops,
 synchronous reset to 0).
+
+``kj_sync2_noreset``: ``clk``, ``async_in``, ``sync_out`` (two flops, no
+reset: for a level whose source is reset in its own domain and which a reset
+of the ``clk`` side must not change; the core-reset request).
+
+``kj_sysctl`` (``SYS_STATUS_W``): ``tck``, ``tap_rst``, ``test_logic_reset``,
+``update_dr``, ``instruction`` [5], ``dr_value`` [2] (the two low bits of the
+shift register), ``status_sync`` [``SYS_STATUS_W``]; outputs ``core_reset``
+(the request, a falling-edge flop, cleared by the TAP reset), ``cap_sysctl``
+[16] and ``status_field`` [8] (``status_sync`` zero-extended, for STATUS).
 
 ``kj_tck_sync2``: ``tck``, ``tap_rst``, ``async_in``, ``sync_out`` (two
 rising-edge flops, asynchronous reset to 0).
@@ -837,20 +1060,24 @@ rising-edge flops, asynchronous reset to 0).
 [AW], ``req_we`` [4], ``req_wdata`` [32], ``m_dbg_grant``, ``m_dbg_rvalid``,
 ``m_dbg_rdata`` [32], ``m_dbg_rresp`` [2]; outputs ``m_dbg_req``,
 ``m_dbg_addr`` [AW], ``m_dbg_we`` [4], ``m_dbg_wdata`` [32], ``ack``,
-``lost``, ``resp_rdata`` [32], ``resp_code`` [2], ``busy``.
+``lost``, ``resp_rdata`` [32], ``resp_code`` [2], ``busy`` (its own flop,
+``busy_reg``).
 
-``kite_jtag`` (``IDCODE``, ``ADDR_W``): the parameter checks, the instances
-and the two falling-edge flops of ``tdo`` and ``tdo_oe``. Instance names (the
-bound checkers refer to them): ``u_reset_sync``, ``u_tap``, ``u_ir``, ``u_dr``,
-``u_tck_req``, ``u_sync_req``, ``u_sync_ack``, ``u_sync_lost``, ``u_master``.
-Top-level nets: ``tap_rst``, ``req_level``, ``req_sync``, ``ack``, ``ack_sync``,
-``lost``, ``lost_sync``.
+``kite_jtag`` (``IDCODE``, ``ADDR_W``, ``SYS_STATUS_W``): the parameter
+checks, the instances and the two falling-edge flops of ``tdo`` and
+``tdo_oe``. Instance names (the bound checkers refer to them):
+``u_reset_sync``, ``u_tap``, ``u_ir``, ``u_dr``, ``u_tck_req``, ``u_sysctl``,
+``u_sync_req``, ``u_sync_ack``, ``u_sync_lost``, ``u_sync_core_reset``,
+``g_status[i].u_sync_status``, ``u_master``. Top-level nets: ``tap_rst``,
+``req_level``, ``req_sync``, ``ack``, ``ack_sync``, ``lost``, ``lost_sync``,
+``core_reset``, ``status_sync``, ``cap_status`` [32].
 
 The file list ``rtl/kite_jtag/kite_jtag.f`` names these files, leaves first;
 the block uses no file of the guard. Every constant (state codes, instruction
 codes, lengths, field positions, op, state and response codes, master states,
-``KJ_FLUSH_CYCLES``) is in ``rtl/kite_jtag/kj_defs.vh``, included inside every
-module after its port list.
+``KJ_FLUSH_CYCLES``, the SYSCTL fields, the version) is in
+``rtl/kite_jtag/kj_defs.vh``, included inside every module after its port
+list.
 
 Bound checkers
 ==============
@@ -864,7 +1091,7 @@ on under ``--assert`` in every simulation:
 * lengths: after a rising edge in Shift-IR bit 4 of the instruction shift
   register is the TDI of that edge; after a rising edge in Shift-DR bit
   *L*-1 of ``dr_value`` is that TDI, with *L* the selected register's length
-  (1, 32, 68, 38, 24); the instruction is one of the codes or is treated as
+  (1, 32, 68, 38, 32, 16); the instruction is one of the codes or is treated as
   BYPASS;
 * master port: ``m_dbg_req`` high and not granted is followed by
   ``m_dbg_req`` high with ``m_dbg_addr``, ``m_dbg_we``, ``m_dbg_wdata``
@@ -878,7 +1105,102 @@ on under ``--assert`` in every simulation:
   ``resp_code`` are unchanged, and they change only at an edge that raises
   ``ack`` (``clk`` checker); ``ack`` rises only with ``req_sync`` high, ``lost``
   rises only in RESYNC with ``req_sync`` high, and each falls only with
-  ``req_sync`` low or at a reset.
+  ``req_sync`` low or at a reset;
+* core-reset request (``kj_sysctl`` checker): the request changes only at an
+  Update-DR of SYSCTL by the table of section "SYSCTL", or to zero at a TAP
+  reset; it is zero while ``tap_rst`` is high and after every falling edge in
+  Test-Logic-Reset; the SYSCTL capture value is the request and the
+  synchronized status; (top checker) ``core_rst_req`` is the ``tck`` side's
+  request two ``clk`` edges earlier at every ``clk`` edge, ``rst`` high or
+  low, once the ``tck`` side has been reset;
+* ``busy`` is high exactly when the master's state is not IDLE, after the
+  first reset edge.
+
+Cover points (``cover property``, names ``c_*``), each to be hit by the test
+named in the verification plan:
+
+.. list-table::
+   :header-rows: 1
+
+   * - checker
+     - cover point
+     - event
+   * - ``kj_tap_ctrl_sva``
+     - ``c_tap_tlr_by_tms``
+     - Test-Logic-Reset entered from Select-IR-Scan with ``tap_rst`` low
+   * -
+     - ``c_tap_exit2_dr_shift``
+     - Exit2-DR to Shift-DR (a scan resumed after Pause-DR)
+   * -
+     - ``c_tap_exit2_ir_shift``
+     - Exit2-IR to Shift-IR
+   * -
+     - ``c_tap_update_dr_select``
+     - Update-DR straight to Select-DR-Scan (no Run-Test/Idle)
+   * - ``kj_ir_sva``
+     - ``c_ir_unlisted_code``
+     - Update-IR loads a code that is not listed (BYPASS by default)
+   * -
+     - ``c_ir_update_sysctl``
+     - Update-IR loads SYSCTL
+   * - ``kj_dr_sva``
+     - ``c_dr_capture_idcode``, ``c_dr_capture_access``,
+       ``c_dr_capture_stream``, ``c_dr_capture_status``,
+       ``c_dr_capture_sysctl``, ``c_dr_capture_bypass``
+     - Capture-DR with that register selected
+   * - ``kj_clk_master_sva``
+     - ``c_mst_grant_wait``
+     - ``m_dbg_req`` high and not granted
+   * -
+     - ``c_mst_ack``
+     - ``ack`` rises
+   * -
+     - ``c_mst_non_okay``
+     - a response with a code other than OKAY is loaded
+   * -
+     - ``c_mst_lost``
+     - ``lost`` rises (RESYNC found a request)
+   * -
+     - ``c_mst_abandoned``
+     - WAIT_RESP returns to IDLE at a response without raising ``ack``
+   * -
+     - ``c_mst_rst_issue``, ``c_mst_rst_wait_resp``, ``c_mst_rst_ack``
+     - ``rst`` in ISSUE, WAIT_RESP, ACK
+   * -
+     - ``c_mst_busy_fall``
+     - ``busy`` falls
+   * - ``kj_sysctl_sva``
+     - ``c_core_reset_set``
+     - the request rises at an Update-DR
+   * -
+     - ``c_core_reset_clear``
+     - the request falls at an Update-DR
+   * -
+     - ``c_core_reset_both_ignored``
+     - an Update-DR of SYSCTL with both bits set while the request is held
+   * -
+     - ``c_core_reset_tap_clear``
+     - the request falls at a TAP reset (TRST* or Test-Logic-Reset)
+   * - ``kite_jtag_sva``
+     - ``c_xing_done``
+     - ``req_level`` falls with ``ack_sync`` high (a response taken)
+   * -
+     - ``c_xing_lost_taken``
+     - ``req_level`` falls with ``lost_sync`` high and ``ack_sync`` low
+   * -
+     - ``c_xing_tap_reset_in_flight``
+     - a TAP reset lowers ``req_level`` (neither ``ack_sync`` nor
+       ``lost_sync`` high)
+   * -
+     - ``c_core_reset_through_rst``
+     - ``rst`` high while ``core_rst_req`` is high
+   * -
+     - ``c_core_reset_with_access``
+     - ``m_dbg_req`` high while ``core_rst_req`` is high (a load with the
+       core held)
+   * -
+     - ``c_sys_status_change``
+     - a synchronized ``sys_status`` bit changes
 
 Timing and implementation
 =========================
@@ -899,8 +1221,8 @@ clocks:
 
    create_clock -name clk -period 20.0 [get_ports clk]
    create_clock -name tck -period 80.0 [get_ports tck]
-   set_input_delay 6.0 -clock clk {rst m_dbg_grant m_dbg_rvalid m_dbg_rdata m_dbg_rresp}
-   set_output_delay 6.0 -clock clk {m_dbg_req m_dbg_addr m_dbg_we m_dbg_wdata busy}
+   set_input_delay 6.0 -clock clk {rst m_dbg_grant m_dbg_rvalid m_dbg_rdata m_dbg_rresp sys_status}
+   set_output_delay 6.0 -clock clk {m_dbg_req m_dbg_addr m_dbg_we m_dbg_wdata busy core_rst_req}
    set_input_delay 20.0 -clock tck -clock_fall {tms tdi}
    set_output_delay 20.0 -clock tck {tdo tdo_oe}
    # TRST* asserts asynchronously; its release is retimed by kj_reset_sync.
@@ -918,12 +1240,22 @@ would remove the paths that ``set_max_delay`` must bound. The bound is half a
 after ``req_level`` can first be caught and the response 1.5 ``tck`` periods
 after ``ack`` can, far more than 10 ns; and the two synchronizer inputs that
 set the handshake's latency add at most one ``clk`` cycle between them, which
-the throughput derivation counts. The ``tck`` side's recovery and removal checks of ``tap_rst`` are timed
-against ``tck`` as ordinary paths.
+the throughput derivation counts. The ``tck`` side's recovery and removal
+checks of ``tap_rst`` are timed against ``tck`` as ordinary paths.
 
-All state is in flops, about 330 (the 68-bit shift register, the 5-bit IR, the
+The other two crossings fall under the same bounds. ``sys_status`` is timed
+as a ``clk``-domain input (6 ns after the ``clk`` edge, as it is in the
+subsystem), so the ``clk``-to-``tck`` bound covers its path to the first
+synchronizer flop; a source in another domain meets the same bound at the
+block's edge. The core-reset request's path from its falling-edge ``tck``
+flop to the first ``kj_sync2_noreset`` flop is a ``tck``-to-``clk`` path
+bounded at 10 ns, which the latency table counts. ``core_rst_req`` and
+``busy`` leave from flops with the output budget.
+
+All state is in flops, about 345 (the 68-bit shift register, the 5-bit IR, the
 holder with its 66-bit payload and 32-bit response, the master's 68 bits of
-request and 35 of response). No RAM.
+request and 35 of response, ``busy``, the core-reset request with its two
+synchronizer flops, and two flops per ``sys_status`` bit). No RAM.
 
 Targets and the make targets that measure them
 ==============================================
@@ -950,6 +1282,26 @@ Targets and the make targets that measure them
    * - reset of either side in mid-access
      - no phantom, no replay, reported LOST or ``tap_reset``
      - ``make test-kite_jtag``
+   * - ``core_rst_req`` latency after a SYSCTL Update, TRST* and
+       Test-Logic-Reset, TCK ``clk``/4 to ``clk``/8 and random
+     - the second ``clk`` edge after the event, every request and clear
+     - ``make test-kite_jtag``
+   * - ``core_rst_req`` across ``rst`` in every master state
+     - never changes
+     - ``make test-kite_jtag``
+   * - GCD loaded with the core held by ``core_rst_req``, then released
+     - program runs correctly; the host sees the core held in ``sys_status``
+     - ``make test-kite_jtag`` (guard test)
+   * - reset sweeps with the guard (TRST*, Test-Logic-Reset, ``rst`` in every
+       master state)
+     - the guard sees no phantom and no repeated bring-up access
+     - ``make test-kite_jtag`` (guard test)
+   * - formal properties of the verification plan
+     - every proof PASS, every cover reached
+     - ``make formal-kite_jtag``
+   * - cover points of the bound checkers
+     - each hit at least once
+     - ``make coverage-kite_jtag``
    * - lint, elaboration clean
      - no warning unwaived
      - ``make lint-kite_jtag``, ``make elab-kite_jtag``
@@ -999,3 +1351,134 @@ before that, their first samples would see the random initial state of flops
 whose asynchronous reset, asserted from time zero, has had no edge. A checker
 must also not fire on a controller that leaves its random power-up state by
 five TMS-high edges without TRST*.
+
+Verification plan for release 1.0
+----------------------------------
+
+The release adds the core-reset request, the system status, the registered
+``busy`` and the sign-off below. Existing tests keep their meaning; those that
+depend on a changed layout follow it: every STATUS scan is 32 bits long, the
+default IDCODE reads ``32'h44B4_A001``, and the model's ``busy`` is the
+registered one (the same edges as before, from a flop).
+
+Tests (C++ harness, ``make test-kite_jtag``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it shows
+   * - ``sysctl_set_clear_r4``, ``_r5``, ``_r8``, ``_rand``
+     - requests and clears across TCK ratios and phases: ``core_rst_req``
+       follows at the second ``clk`` edge after each Update-DR (the model
+       follows the synchronizer edge by edge); a scan of zeros and a scan of
+       all ones change nothing; the capture shows the request
+   * - ``sysctl_trst_held``, ``sysctl_tlr_held``
+     - TRST* (with TCK stopped, and running) and Test-Logic-Reset by five TMS
+       edges while the core is held: the request clears, ``core_rst_req``
+       falls within the latency table, ``tap_reset`` is set, an access in
+       flight is lost as for any TAP reset
+   * - ``sysctl_rst_sweep``
+     - ``rst`` pulses in every master state and at random while the request
+       is held and while it is clear: ``core_rst_req`` never changes
+   * - ``sysctl_into_rst``
+     - the bench also drives ``rst`` from ``core_rst_req``: the request
+       holds, the ``clk`` side stays in reset, and clearing the request
+       releases it; the master then leaves reset through FLUSH and RESYNC
+   * - ``sys_status_r4``, ``sys_status_rand``
+     - ``sys_status`` changed at random times, asynchronously: SYSCTL and
+       STATUS captures equal the model's synchronizer (edge *k* + 2 rule);
+       block builds at ``SYS_STATUS_W`` 1 and 8 besides the default 4
+   * - ``busy`` on every edge
+     - the model's registered ``busy`` compared with the port on every
+       ``clk`` edge in every test (no new test)
+   * - ``guard_gcd_core_reset``
+     - with the guard: the harness wires the core's reset to ``rst`` or
+       ``core_rst_req`` and no longer holds the core itself; the host sets
+       the request, loads GCD by ACCESS and STREAM, reads ``sys_status``
+       bit 0 (core held) in SYSCTL and STATUS, clears the request and checks
+       the routine's result in RAM
+   * - ``guard_trst_sweep``, ``guard_tlr_sweep``, ``guard_rst_sweep``
+     - with the guard: TRST*, Test-Logic-Reset and ``rst`` in every master
+       state (and in every cycle of the short ones), with the core running;
+       the guard's bring-up accepts and its memory-port transfers, matched
+       with the host's launches, show no phantom and no repeated access;
+       the host sees DONE, LOST or ``tap_reset`` as the reset table says
+   * - parameter checks
+     - ``SYS_STATUS_W`` 0 and 9 stop elaboration with
+       ``kite_jtag_SYS_STATUS_W_out_of_range``
+
+Formal properties (SymbiYosys, ``make formal-kite_jtag``; each also a
+concurrent property in a bound checker, and each with a cover run showing its
+condition reached). Where both domains are involved the proof uses
+``multiclock on``, with ``tck`` and ``clk`` free and these assumptions: every
+``tck`` high and every ``tck`` low phase holds at least two rising ``clk``
+edges (TCK at most ``clk``/4, high and low times at least 2 *C*), ``trst_n``
+and ``rst`` free, the bring-up port's grant and response free except that
+``m_dbg_rvalid`` comes only in a cycle after a grant (the guard's protocol).
+The initial state is unconstrained except that both resets are asserted in
+the first step where the property says "after reset".
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - exact meaning
+   * - ``f_tap_transition``
+     - (``kj_tap_ctrl``, one clock) for each of the sixteen states and each
+       value of ``tms``, the state after a rising ``tck`` edge with
+       ``tap_rst`` low is the one the table of section "Controller" gives:
+       all 32 arcs, one assertion each or one over the table, and a cover of
+       each arc
+   * - ``f_tap_reset_five``
+     - from any state, five consecutive rising edges with ``tms`` high and
+       ``tap_rst`` low end in Test-Logic-Reset (and it stays there while
+       ``tms`` is high); cover: Test-Logic-Reset reached from Shift-DR and
+       from Pause-IR this way
+   * - ``f_idcode_after_reset``
+     - after ``tap_rst`` or a falling edge in Test-Logic-Reset, the
+       instruction is IDCODE, and it stays IDCODE until the falling edge in
+       the next Update-IR; a Capture-DR in that time loads the ``IDCODE``
+       parameter into bits 31:0
+   * - ``f_ir_capture``
+     - after a rising edge in Capture-IR the instruction shift register is
+       ``5'b00001``, so the first two bits shifted out are 1 then 0
+   * - ``f_one_request_per_launch``
+     - (whole block, multiclock) between two launches of the holder (a rise
+       of ``req_level``) ``m_dbg_req`` rises at most once; ``m_dbg_req``
+       never rises before the first launch; after an ``rst`` edge it does not
+       rise until a launch later than that edge; after a TAP reset it does
+       not rise once the master has sampled ``req_sync`` low, until a new
+       launch (the request still in the synchronizer may be issued, once,
+       as the reset table says)
+   * - ``f_handshake_order``
+     - (whole block, multiclock) the four phases in order: ``req_level``
+       rises only while ``ack_sync``, ``lost_sync`` and the answer-taken flag
+       are low; ``ack`` rises only with ``req_sync`` high; ``req_level``
+       falls only with ``ack_sync`` or ``lost_sync`` high or at a TAP reset;
+       ``ack`` and ``lost`` fall only with ``req_sync`` low or at ``rst``;
+       ``ack`` and ``lost`` are never high together; cover: one full
+       handshake answered DONE and one answered LOST
+   * - ``f_payload_stable``
+     - (whole block, multiclock) while ``req_level`` is high, ``req_addr``,
+       ``req_we`` and ``req_wdata`` do not change at any step (either clock);
+       while ``m_dbg_req`` is high and not granted, ``m_dbg_addr``,
+       ``m_dbg_we`` and ``m_dbg_wdata`` do not change; cover: a request held
+       over a ``tck`` edge and over a ``clk`` edge
+   * - ``f_core_reset_update``
+     - (``kj_sysctl``) the request changes only at a falling edge in
+       Update-DR with SYSCTL selected, to the value of the table of section
+       "SYSCTL", or to zero at a TAP reset; cover: set, clear, both bits
+       ignored
+   * - ``f_core_reset_rst``
+     - (whole block, multiclock) ``core_rst_req`` after each ``clk`` edge
+       equals the ``tck`` side's request two ``clk`` edges earlier, whatever
+       ``rst`` does; cover: ``rst`` high while ``core_rst_req`` is high
+   * - ``f_busy_registered``
+     - (``kj_clk_master``) after the first ``rst`` edge, ``busy`` equals
+       "state not IDLE" at every ``clk`` edge
+
+Cover points: the ``c_*`` list of section "Bound checkers", each hit by the
+tests above or by the existing ones (the reset sweeps hit the master's reset
+cover points, the GCD test ``c_core_reset_with_access``, the status tests
+``c_sys_status_change``).

@@ -1,5 +1,5 @@
 // kite-jtag shared constants: TAP states, instruction codes, data-register
-// lengths and fields, access and master states, response codes.
+// lengths and fields, access and master states, response codes, version.
 // Included inside the body of every module; layouts are those of the specification.
 
 // Each module uses only some of these names; the rest are not a design fault.
@@ -8,6 +8,16 @@
 // Legal parameter range of ADDR_W (the guard's).
 localparam integer KJ_ADDR_W_MIN = 12;
 localparam integer KJ_ADDR_W_MAX = 30;
+// Legal range of SYS_STATUS_W.
+localparam integer KJ_SYS_STATUS_W_MIN = 1;
+localparam integer KJ_SYS_STATUS_W_MAX = 8;
+
+// Block version in the IDCODE version field, bits 31:28: major in 31:30,
+// minor in 29:28. The IDCODE parameter's default carries release 1.0.
+localparam integer KJ_IDCODE_VERSION_LSB = 28;
+localparam [1:0] KJ_VERSION_MAJOR = 2'd1;
+localparam [1:0] KJ_VERSION_MINOR = 2'd0;
+localparam [31:0] KJ_IDCODE_RELEASE = 32'h44B4_A001;
 
 // TAP controller states, the standard's customary state assignment.
 localparam [3:0] KJ_TAP_TEST_LOGIC_RESET = 4'hF;
@@ -35,6 +45,7 @@ localparam [4:0] KJ_INSN_IDCODE = 5'b00001;
 localparam [4:0] KJ_INSN_ACCESS = 5'b01000;
 localparam [4:0] KJ_INSN_STREAM = 5'b01001;
 localparam [4:0] KJ_INSN_STATUS = 5'b01010;
+localparam [4:0] KJ_INSN_SYSCTL = 5'b01011;
 localparam [4:0] KJ_INSN_BYPASS = 5'b11111;
 
 // Data-register lengths.
@@ -42,7 +53,8 @@ localparam integer KJ_BYPASS_LEN = 1;
 localparam integer KJ_IDCODE_LEN = 32;
 localparam integer KJ_ACCESS_LEN = 68;
 localparam integer KJ_STREAM_LEN = 38;
-localparam integer KJ_STATUS_LEN = 24;
+localparam integer KJ_STATUS_LEN = 32;
+localparam integer KJ_SYSCTL_LEN = 16;
 localparam integer KJ_DR_MAX_LEN = 68;
 
 // Capture status of ACCESS and STREAM, bits 5:0.
@@ -78,6 +90,18 @@ localparam integer KJ_STAT_BUSY_BIT = 6;
 localparam integer KJ_STAT_COUNT_CLEAR_BIT = 7;
 localparam integer KJ_STAT_COUNT_LSB = 8;
 localparam integer KJ_STAT_COUNT_W = 16;
+// STATUS bits 23:0 are the request holder's; the synchronized system status
+// sits above them.
+localparam integer KJ_HOLDER_STATUS_W = 24;
+localparam integer KJ_STAT_SYS_STATUS_LSB = 24;
+localparam integer KJ_SYS_STATUS_FIELD_W = 8;
+
+// SYSCTL fields: set and clear bits shifted in; the request and the
+// synchronized system status captured.
+localparam integer KJ_SYSCTL_SET_BIT = 0;
+localparam integer KJ_SYSCTL_CLEAR_BIT = 1;
+localparam integer KJ_SYSCTL_CORE_RESET_BIT = 0;
+localparam integer KJ_SYSCTL_STATUS_LSB = 8;
 
 // ACCESS operation codes; also the STREAM template's direction.
 localparam [1:0] KJ_OP_NONE = 2'd0;
