@@ -20,6 +20,16 @@ later and sets the sticky interrupt level ``lockstep_error``; the first
 difference is recorded for software. A register command inverts one compared bit
 for one cycle so that software can test the alarm path in the field.
 
+The comparator must not itself be a single point of failure: a stuck flop or
+gate in one compare, or a stuck error wire, would silently turn the checker
+off. The compare is therefore done twice, by two units built differently (one
+on the vectors as they are, one on their complements), each with its own
+qualification and registered result; the two results are cross-checked every
+cycle, and a disagreement is a *comparator fault*, with its own status bit,
+distinct from a core mismatch. The error leaves the block a second time as a
+two-rail pair (``lockstep_error_p``, ``lockstep_error_n``) that alternates while
+all is well, so a stuck-at on either wire is itself seen as an error.
+
 The memory port of the cores is the one of *kite-guard memory-port guard:
 specification*, section "Port protocols" (request, word address, byte write
 enables, write data; a Plasma core's outputs carry no meaning while it does not
@@ -30,31 +40,30 @@ Block diagram
 
 ::
 
-                    +------------------------------ kite_lockstep -------------------------------+
-   primary inputs   |                                                                            |
-   pri_in ----------+--> u_in_delay (kl_delay_line, DELAY stages, reset: core reset set) ------->+--> shd_in
-   (rdata, pause,   |                                                                            |   (to the shadow core)
-    interrupt,      |                                                                            |
-    core reset)     |                                                                            |
-   primary outputs  |                                                                            |
-   pri_req   ------>+--> pack --> u_out_delay (kl_delay_line, DELAY stages) --> pri_cmp -+        |
-   pri_addr  ------>|                                                                    |        |
-   pri_we    ------>|                                                                    v        |
-   pri_wdata ------>|                                                          +-----------------+|
-   pri_aux   ------>|                                                          | u_compare       ||
-   shadow outputs   |                                                          | (kl_compare,    ||
-   shd_req   ------>+--> pack -------------------------------------> shd_cmp ->|  qualify, diff, ||
-   shd_addr  ------>|                                                          |  inversion)     ||
-   shd_we    ------>|                                                          +-----------------+|
-   shd_wdata ------>|                             inj_mask  ^        real_fields |  | test_fields  |
-   shd_aux   ------>|                                       |       inj_qualified v  v             |
-                    |                                  +----+----------------------------+         |
-   s_apb_* <------->+--------------------------------->| u_regs (kl_regs): warm-up,      |-------->+--> mismatch
-                    |                                  | registered compare result,      |-------->+--> mismatch_fields
-                    |                                  | status, count, first record,    |-------->+--> lockstep_error
-                    |                                  | self-test, cycle counter, APB   |         |
-                    |                                  +---------------------------------+         |
-                    +----------------------------------------------------------------------------+
+                  +--------------------------------- kite_lockstep ----------------------------------+
+   pri_in ------->+--> u_in_delay (kl_delay_line, DELAY stages, reset: core reset set) --------------->+--> shd_in
+                  |                                                                                  |
+   pri_req,  ---->+--> pack --> pri_pack --> u_out_delay (kl_delay_line) --> pri_cmp --+---------+   |
+   pri_addr,      |                                                                    |   NOT   |   |
+   pri_we,        |                                                                    |    |    |   |
+   pri_wdata,     |                                                          +---------v-+  +-v---------+
+   pri_aux        |                                                          | u_unit_a  |  | u_unit_b  |
+                  |                                                          | kl_unit_a |  | kl_unit_b |
+   shd_req,  ---->+--> pack --> shd_cmp ---------------------------------+-->| true      |  | comple-   |
+   shd_addr,      |                                                      |   | vectors,  |  | ments,    |
+   shd_we,        |                                                      +NOT| qualify,  |  | qualify,  |
+   shd_wdata,     |                                                       |  | diff,     |  | diff,     |
+   shd_aux        |                                                       +->| registered|  | registered|
+                  |                                                          | result    |  | result    |
+                  |          compare_on, field_en, inj_mask_a, inj_mask_b    | (fields)  |  | (fields_n)|
+                  |         +----------------------------------------------->+-----------+  +-----------+
+                  |         |              De, Ie, result_a (A)  |                 |  Ie, result_b_n (B)
+                  |  +------+-------------------------------------v-----------------v--+               |
+   s_apb_* <----->+->| u_regs (kl_regs): warm-up, CTRL, cross-check of the two results, |-------------->+--> mismatch, mismatch_fields
+                  |  | STATUS (mismatch, injected, error, comparator fault), count,     |-------------->+--> lockstep_error
+                  |  | first record, self-test, cycle counter, two-rail pair, APB       |-------------->+--> lockstep_error_p, _n
+                  |  +------------------------------------------------------------------+               |
+                  +----------------------------------------------------------------------------------+
 
 One clock, ``clk`` (50 MHz). One synchronous, active-high reset ``rst``,
 already synchronous to ``clk``. The block has no asynchronous input and no
@@ -230,6 +239,17 @@ Top-level ports
      - out
      - 1
      - registered, sticky interrupt level (``STATUS.ERROR``)
+   * - ``lockstep_error_p``
+     - out
+     - 1
+     - registered, two-rail error pair, true rail: alternates every cycle
+       out of reset (section "Two-rail error pair")
+   * - ``lockstep_error_n``
+     - out
+     - 1
+     - registered, two-rail error pair, complement rail: the inverse of
+       ``lockstep_error_p`` while no error is recorded, equal to it while
+       ``STATUS.ERROR`` is set
    * - ``s_apb_psel``
      - in
      - 1
@@ -315,7 +335,8 @@ Compare groups
 ==============
 
 All compare logic works on the packed vectors ``pri_cmp`` (the delayed
-primary) and ``shd_cmp`` (the shadow, this cycle). Qualification always uses the
+primary) and ``shd_cmp`` (the shadow, this cycle). Both compare units of
+section "Redundant compare" apply the rules of this section, each on its own. Qualification always uses the
 un-inverted values of both sides. Let ``both_req = pri.req & shd.req`` and
 ``both_write = both_req & (pri.we != 0) & (shd.we != 0)``.
 
@@ -362,10 +383,82 @@ difference that lasts past the re-enabling write is a difference of the cycles
 compared after it, and it alarms from the cycle after the write's access cycle
 on.
 
+Redundant compare
+=================
+
+Two compare units, each a module and an instance of its own, apply the rules of
+section "Compare groups" to the same cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - inputs
+     - built as
+     - registered result (reset value)
+   * - ``u_unit_a`` (``kl_unit_a``, with ``u_compare``, ``kl_compare``)
+     - ``pri_cmp``, ``shd_cmp`` as they are
+     - differences by XOR and an OR tree per field; request qualification by AND
+     - ``result_a_fields`` [5] and ``result_a_any``, active high (0)
+   * - ``u_unit_b`` (``kl_unit_b``, with ``u_compare_inv``, ``kl_compare_inv``)
+     - ``~pri_cmp``, ``~shd_cmp``, inverted in the top level, outside the unit
+     - equalities by XNOR and an AND tree per field; request qualification by
+       NOR of the active-low request bits, a write by NAND of the active-low
+       enables
+     - ``result_b_fields_n`` [5] and ``result_b_any_n``, active low: each flop
+       holds the inverse of its unit-A twin (all ones)
+
+Each unit takes the same ``compare_on`` (armed and ``rst`` low) and group
+enables ``field_en`` from ``u_regs`` and its own self-test mask (``inj_mask_a``,
+``inj_mask_b``, section "Self-test"), gates its real fields ``D`` and test
+fields ``I`` itself (``De``, ``Ie``, zero while ``compare_on`` is low) and
+registers ``De | Ie`` and its OR at every edge with ``rst`` low (to its reset
+value at every edge with ``rst`` high). Unit A's registered result drives
+``mismatch`` and ``mismatch_fields``; unit A's ``De`` and ``Ie`` drive the
+status, count and record (section "Detection"); unit B's ``Ie`` joins unit A's
+for ``STATUS.INJECTED`` and ``INJECT.INJ_FIELDS`` only.
+
+Cross-check
+-----------
+
+In every cycle ``u_regs`` compares the two registered results: the units
+*disagree* when any bit of ``result_a_fields``, ``result_a_any`` equals its
+active-low twin in unit B. A disagreement in a cycle with ``rst`` low is a
+*comparator fault* event: it sets ``STATUS.CMP_FAULT`` at the edge ending that
+cycle, and ``STATUS.ERROR`` too unless it is an injected one (below) while
+``CTRL.INJ_ERR`` is clear. A disagreement of the results of compared cycle *t*
+is seen in cycle *t* + 1, so ``STATUS.CMP_FAULT`` and the error outputs show it
+in cycle *t* + 2. In a healthy block the units never disagree except after a
+self-test applied to one unit only.
+
+A comparator fault is *injected* when the cycle before was the applied cycle of
+a self-test of one unit only; every other comparator fault is *real*. A
+comparator fault changes neither ``COUNT`` nor the first-mismatch record, and
+nothing in the block says which unit is wrong: software reads the two results
+in ``CHECK`` and runs the self-test of section "Boot self-test".
+
+What the redundancy covers: a stuck-at or a wrong gate anywhere in one unit's
+compare, qualification, enable gating or result flops (either the other unit
+flags a real difference alone, or a result flop disagrees with its twin). What
+it does not: the delay lines, the warm-up counter and ``CTRL`` feed both units
+and are single; a stuck enable or ``compare_on`` shows as a failed self-test,
+not as a comparator fault.
+
+Synthesis keeps both units: ``kl_unit_a`` and ``kl_unit_b`` carry the
+``keep_hierarchy`` attribute, and the flow settings synthesize hierarchically
+with the two module names kept (``SYNTH_HIERARCHICAL``, ``SYNTH_KEEP_MODULES``),
+every other module flattened. Each unit is optimized alone, so nothing of one
+is shared with or removed for the other; the complements are made outside unit
+B, and its flops hold the inverse values, so even an optimizer that crossed the
+boundary would find no two flops of the same value to merge. ``make
+synth-kite_lockstep`` prints the cells of each kept unit and fails if either has
+none or holds no flop.
+
 Detection
 =========
 
-The compare is registered. For every cycle *t*, with ``armed`` in *t*:
+The compare is registered, in each unit (section "Redundant compare"); the
+outputs ``mismatch`` and ``mismatch_fields`` are unit A's result flops. For every cycle *t*, with ``armed`` in *t*:
 
 * ``mismatch_fields`` in *t* + 1 is ``De | Ie`` of cycle *t* (zero if *t* was
   not armed or ``rst`` was high in *t*); ``mismatch`` in *t* + 1 is
@@ -392,9 +485,47 @@ Cycle by cycle, ``DELAY`` 2, the shadow's address differs in its cycle 5::
 
 ``lockstep_error`` is ``STATUS.ERROR``: a registered, sticky level. It sets at
 the edge ending a cycle with a real event, or with an injected event while
-``CTRL.INJ_ERR`` is set, so it rises in the same cycle as ``mismatch``. Only a
-write of one to ``STATUS.ERROR`` or ``rst`` clears it; an event in the cycle of
-the clearing write sets it again.
+``CTRL.INJ_ERR`` is set, so it rises in the same cycle as ``mismatch``; and at
+the edge ending a cycle with a real comparator fault, or an injected one while
+``CTRL.INJ_ERR`` is set (section "Cross-check"). Only a write of one to
+``STATUS.ERROR`` or ``rst`` clears it; an event in the cycle of the clearing
+write sets it again.
+
+Two-rail error pair
+-------------------
+
+``lockstep_error_p`` and ``lockstep_error_n`` are two flops of ``u_regs``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - ``lockstep_error_p``
+     - ``lockstep_error_n``
+   * - every edge with ``rst`` high (reset value)
+     - 0
+     - 1
+   * - no error recorded (``STATUS.ERROR`` clear), ``rst`` low
+     - inverts at every edge
+     - ``~lockstep_error_p``
+   * - error recorded (``STATUS.ERROR`` set)
+     - inverts at every edge
+     - ``lockstep_error_p``
+
+So the pair is complementary in exactly the cycles in which ``STATUS.ERROR`` is
+clear, and equal in exactly those in which it is set, from the cycle after the
+first reset edge on. During the warm-up nothing can be recorded, so the pair is
+complementary and alternates from cycle 0 on. Because ``lockstep_error_p``
+alternates, a wire stuck at 0 or at 1, on either rail, makes the pair equal
+within one cycle: the system's two-rail checker, sampling the pair at every
+``clk`` edge, sees a stuck wire as an error whatever the error state. While
+``rst`` is held the pair stands still at its complementary reset value.
+
+The pair keeps its own copy of the error state: the error it shows in the next
+cycle is set and cleared by the same terms as ``STATUS.ERROR``, but held by the
+pair's own flops (*error now* is ``lockstep_error_p == lockstep_error_n``), not
+by the ``STATUS.ERROR`` flop. A stuck ``STATUS.ERROR`` flop therefore does not
+silence the pair, and a stuck pair flop breaks the complement rule.
 
 First-mismatch record and count
 ===============================
@@ -413,10 +544,12 @@ cycle *t*:
 * *count*: every real event adds one to ``COUNT``, saturating at
   2\ :sup:`COUNT_W` - 1. A write to ``COUNT`` clears it; an event in the same
   cycle then counts from zero (the count is 1 after that edge).
-* ``STATUS.ERROR`` as above.
+* ``STATUS.ERROR`` as above; ``STATUS.CMP_FAULT`` as in section
+  "Cross-check".
 
 An injected event changes neither the count nor the record: they describe real
 losses of lockstep only, so a field self-test never hides the first real one.
+``De``, the requests and the addresses are unit A's.
 
 The cycle counter is 32 bits, reset to zero at every edge with ``rst`` high (so
 it reads 0 in cycle 0), incremented at every other edge, wrapping.
@@ -426,9 +559,34 @@ Self-test
 
 A write to ``INJECT`` with ``ARM`` set and an index below ``CMP_W`` makes a
 self-test *pending* with that bit index of the compared vector (the numbering
-of "Compared output vector"); a write with ``ARM`` clear cancels a pending one;
-a write with ``ARM`` set and an index of ``CMP_W`` or more is ignored (nothing
-changes). The write takes effect at the edge ending its access cycle.
+of "Compared output vector") and the units chosen by ``ONLY_A`` and ``ONLY_B``;
+a write with ``ARM`` clear cancels a pending one; a write with ``ARM`` set and
+an index of ``CMP_W`` or more, or with both ``ONLY_A`` and ``ONLY_B`` set, is
+ignored (nothing changes). The write takes effect at the edge ending its access
+cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``ONLY_A``, ``ONLY_B``
+     - inverted in
+     - expected result (group enabled)
+   * - 0, 0
+     - both units (``inj_mask_a`` and ``inj_mask_b``)
+     - injected event: ``mismatch`` with the field, ``STATUS.INJECTED``; no
+       comparator fault
+   * - 1, 0
+     - unit A only (``inj_mask_a``; ``inj_mask_b`` zero)
+     - injected event: ``mismatch`` with the field, ``STATUS.INJECTED``; the
+       results disagree in the next cycle: ``STATUS.CMP_FAULT``
+   * - 0, 1
+     - unit B only (``inj_mask_b``; ``inj_mask_a`` zero)
+     - injected event without ``mismatch`` (unit A saw nothing):
+       ``STATUS.INJECTED``; the results disagree: ``STATUS.CMP_FAULT``
+
+While a self-test is pending, a unit's mask is the one-hot of the index unless
+the other unit alone is chosen, and zero otherwise; with nothing pending both
+masks are zero. Both come from registered state only.
 
 A pending self-test is *applied* in the first cycle that is armed and in which
 the chosen bit's field is compared (request and auxiliary: every armed cycle;
@@ -440,10 +598,11 @@ cycle wins: it sets or cancels pending for later cycles). The ``INJECT``
 register keeps ``Ie`` of the applied cycle (``INJ_FIELDS``).
 
 The compare in the applied cycle gives ``mismatch`` and ``mismatch_fields``
-(``De | Ie``) one cycle later like any other, so the chosen bit's field appears
-in ``mismatch_fields`` when its group is enabled. If it does (an injected
-event), ``STATUS.INJECTED`` sets, and ``STATUS.ERROR`` only if ``CTRL.INJ_ERR``
-is set. If its group is disabled the self-test is still applied and consumed,
+(unit A's ``De | Ie``) one cycle later like any other, so the chosen bit's field
+appears in ``mismatch_fields`` when unit A is inverted and the group is enabled.
+If the field is in ``Ie`` of unit A or of unit B (an injected event),
+``STATUS.INJECTED`` sets, and ``STATUS.ERROR`` only if ``CTRL.INJ_ERR`` is set.
+``INJ_FIELDS`` keeps the OR of both units' ``Ie``. If its group is disabled the self-test is still applied and consumed,
 ``STATUS.INJECTED`` stays clear: software reads that as a failed alarm path. A
 self-test waits for its field to be compared, so a write-data self-test waits
 for the next write of both cores; software reads ``INJECT.PENDING`` to see that
@@ -451,6 +610,52 @@ it is done.
 
 A real event in the applied cycle is a real event as in any cycle (from ``D``,
 without the inversion).
+
+Boot self-test
+--------------
+
+The sequence software runs at boot, with both cores running the same code in
+lockstep, after the warm-up. It reaches both units, the cross-check, the status
+and the error outputs; a step whose expected value is not read is a failed
+self-test of the comparator, and the system treats the lockstep as lost.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - write
+     - then read (after ``INJECT.PENDING`` reads 0)
+   * - 1
+     - ``CTRL`` = 0x3, ``STATUS`` = 0xF
+     - ``STATUS`` = 0, ``CHECK`` rails differ
+   * - 2
+     - per field, one bit of it: ``INJECT`` = ``ARM`` \| index (both units);
+       a write-data bit waits for a store of both cores
+     - ``STATUS`` = ``INJECTED``, ``INJ_FIELDS`` = that field; write
+       ``STATUS`` = 0x2
+   * - 3
+     - ``INJECT`` = ``ARM`` \| ``ONLY_A`` \| an auxiliary bit index
+     - ``STATUS`` = ``INJECTED`` \| ``CMP_FAULT``; write ``STATUS`` = 0xA
+   * - 4
+     - ``INJECT`` = ``ARM`` \| ``ONLY_B`` \| an auxiliary bit index
+     - ``STATUS`` = ``INJECTED`` \| ``CMP_FAULT``; write ``STATUS`` = 0xA
+   * - 5
+     - ``CTRL`` = 0x7; ``INJECT`` = ``ARM`` \| ``ONLY_A`` \| an auxiliary bit
+       index
+     - ``STATUS`` has ``ERROR``, ``CHECK`` rails equal, the system's two-rail
+       checker and interrupt saw the error; write ``STATUS`` = 0xF
+   * - 6
+     - ``CTRL`` = 0x3
+     - ``STATUS`` = 0, ``COUNT`` = 0, ``CHECK`` rails differ
+
+Step 2 tests the compare of each field in both units and the alarm path to
+``STATUS``; steps 3 and 4 test each unit against the other and the
+cross-check; step 5 tests the error set by a comparator fault, the two-rail
+pair and the interrupt; step 6 shows the pair clears. An auxiliary bit is used
+in steps 3 to 5 because the auxiliary field is compared in every armed cycle,
+so the self-test is applied in the cycle after the write. An APB read takes two
+cycles, so a read of ``STATUS`` issued after ``INJECT.PENDING`` reads 0 already
+sees a comparator fault of the applied cycle.
 
 Registers
 =========
@@ -476,9 +681,9 @@ ignored. Bits not listed read zero.
    * - 0x00
      - ``ID``
      - RO
-     - ``0x4B4C0001``
-     - [31:16] block code ``0x4B4C`` ("KL"), [15:8] major version 0, [7:0]
-       minor version 1
+     - ``0x4B4C0100``
+     - [31:16] block code ``0x4B4C`` ("KL"), [15:8] major version 1, [7:0]
+       minor version 0
    * - 0x04
      - ``CONFIG``
      - RO
@@ -497,7 +702,8 @@ ignored. Bits not listed read zero.
      - 0
      - [0] ``MISMATCH`` (a real mismatch is recorded), [1] ``INJECTED`` (an
        injected mismatch was flagged), [2] ``ERROR`` (the ``lockstep_error``
-       level); write 1 to clear
+       level), [3] ``CMP_FAULT`` (the two compare units' results disagreed);
+       write 1 to clear
    * - 0x10
      - ``COUNT``
      - RW
@@ -531,18 +737,29 @@ ignored. Bits not listed read zero.
      - ``INJECT``
      - RW
      - 0
-     - write: [6:0] bit index, [8] ``ARM`` (1 arm, 0 cancel); read: [6:0] bit
-       index of the last accepted self-test, [8] ``PENDING``, [20:16]
-       ``INJ_FIELDS`` (``Ie`` of the last applied self-test)
+     - write: [6:0] bit index, [8] ``ARM`` (1 arm, 0 cancel), [12] ``ONLY_A``,
+       [13] ``ONLY_B``; read: [6:0] bit index of the last accepted self-test,
+       [8] ``PENDING``, [12] ``ONLY_A`` and [13] ``ONLY_B`` of the last accepted
+       self-test, [20:16] ``INJ_FIELDS`` (``Ie`` of both units, ORed, of the
+       last applied self-test)
    * - 0x28
      - ``CYCLE``
      - RO
      - 0
      - free-running cycle counter
+   * - 0x2C
+     - ``CHECK``
+     - RO
+     - see content
+     - the two units' registered results and the pair as driven in the read's
+       access cycle: [4:0] unit A's fields, [5] unit A's any, [12:8] unit B's
+       fields, [13] unit B's any (both shown active high: 0 after reset), [16]
+       ``lockstep_error_p``, [17] ``lockstep_error_n``
 
 Every other offset up to 0xFFC is unmapped. A write of ``INJECT`` with ``ARM``
-clear only cancels: the index field keeps the last accepted index. A write with
-``ARM`` set and an index out of range changes nothing.
+clear only cancels: the index and unit fields keep the last accepted ones. A write with
+``ARM`` set and an index out of range, or with both unit bits set, changes
+nothing.
 
 Unit interfaces
 ===============
@@ -562,23 +779,48 @@ outputs ``real_fields`` [5] (``D``), ``test_fields`` [5] (``I``, with
 bit is compared in this cycle; low when ``inj_mask`` is zero). No enable or
 armed gating inside.
 
-``kl_regs`` (``DELAY``, ``ADDR_W``, ``AUX_W``, ``COUNT_W``): inputs ``clk``,
-``rst``, the APB inputs, ``real_fields`` [5], ``test_fields`` [5],
-``inj_qualified``, ``cmp_pri_req``, ``cmp_shd_req``, ``cmp_pri_addr`` [ADDR_W],
-``cmp_shd_addr`` [ADDR_W] (from ``pri_cmp`` and ``shd_cmp``); outputs the APB
-outputs, ``inj_mask`` [CMP_W] (one-hot of the index while pending, from
-registered state only), ``armed``, ``mismatch``, ``mismatch_fields`` [5],
-``lockstep_error``. It holds the warm-up counter, the registered compare
-result, ``CTRL``, ``STATUS``, ``COUNT``, the record, the self-test state and the
-cycle counter.
+``kl_compare_inv`` (``ADDR_W``, ``AUX_W``), combinational, the same rules on
+complemented vectors: inputs ``pri_cmp_n`` [CMP_W] and ``shd_cmp_n`` [CMP_W]
+(``~pri_cmp``, ``~shd_cmp``), ``inj_mask`` [CMP_W] (active high, inverts
+``pri_cmp_n``); outputs ``real_fields``, ``test_fields``, ``inj_qualified``,
+active high, equal to those of ``kl_compare`` on the un-inverted vectors.
 
-``kite_lockstep``: the parameter checks, the packing of both output vectors
-and the three instances.
+``kl_unit_a`` (``ADDR_W``, ``AUX_W``): inputs ``clk``, ``rst``, ``compare_on``,
+``field_en`` [5], ``pri_cmp``, ``shd_cmp``, ``inj_mask`` [CMP_W]; outputs
+``real_enabled`` [5] (``De``), ``test_enabled`` [5] (``Ie``),
+``inj_qualified``, ``result_fields`` [5], ``result_any`` (registered). Holds
+``u_compare``.
+
+``kl_unit_b`` (``ADDR_W``, ``AUX_W``): inputs ``clk``, ``rst``, ``compare_on``,
+``field_en`` [5], ``pri_cmp_n``, ``shd_cmp_n``, ``inj_mask`` [CMP_W]; outputs
+``test_enabled`` [5] (``Ie``), ``inj_qualified``, ``result_fields_n`` [5],
+``result_any_n`` (registered, active low). Holds ``u_compare_inv``.
+
+``kl_regs`` (``DELAY``, ``ADDR_W``, ``AUX_W``, ``COUNT_W``): inputs ``clk``,
+``rst``, the APB inputs, from unit A ``real_fields_a`` [5] (``De``),
+``test_fields_a`` [5] (``Ie``), ``inj_qualified_a``, ``result_a_fields`` [5],
+``result_a_any``, from unit B ``test_fields_b`` [5], ``inj_qualified_b``,
+``result_b_fields_n`` [5], ``result_b_any_n``, and ``cmp_pri_req``,
+``cmp_shd_req``, ``cmp_pri_addr`` [ADDR_W], ``cmp_shd_addr`` [ADDR_W] (from
+``pri_cmp`` and ``shd_cmp``); outputs the APB outputs, ``compare_on``,
+``field_en`` [5], ``inj_mask_a`` [CMP_W], ``inj_mask_b`` [CMP_W], ``armed``,
+``mismatch``, ``mismatch_fields`` [5] (unit A's result, passed through),
+``lockstep_error``, ``lockstep_error_p``, ``lockstep_error_n``. It holds the
+warm-up counter, the cross-check, ``CTRL``, ``STATUS``, ``COUNT``, the record,
+the self-test state, the cycle counter and the two-rail pair. It has no
+hierarchical reference and no instance, so it builds alone as a Verilator top;
+so does ``kl_delay_line`` at any ``WIDTH`` and ``DEPTH``, and each unit.
+
+``kite_lockstep``: the parameter checks, the packing of both output vectors,
+their complements for unit B and the five instances.
 
 Instance names (the bound checkers refer to them): ``u_in_delay``,
-``u_out_delay``, ``u_compare``, ``u_regs``. Top-level nets: ``pri_pack``
-(the primary's vector before the delay), ``pri_cmp``, ``shd_cmp``,
-``inj_mask``, ``armed``.
+``u_out_delay``, ``u_unit_a`` (holding ``u_compare``), ``u_unit_b`` (holding
+``u_compare_inv``), ``u_regs``. Top-level nets: ``pri_pack`` (the primary's
+vector before the delay), ``pri_cmp``, ``shd_cmp``, ``pri_cmp_n``,
+``shd_cmp_n``, ``inj_mask_a``, ``inj_mask_b``, ``compare_on``, ``field_en``,
+``result_a_fields``, ``result_a_any``, ``result_b_fields_n``,
+``result_b_any_n``, ``armed``.
 
 Bound checkers
 ==============
@@ -588,16 +830,25 @@ In ``rtl/kite_lockstep/sva/``, bound into the units and the top, on under
 
 * no alarm without cause: ``mismatch`` high in *t* + 1 only if cycle *t* was
   armed, ``rst`` low, and an enabled field differed in a qualified way in *t*
-  (with the self-test inversion if applied); ``mismatch_fields`` is zero when
-  ``mismatch`` is low;
+  (with unit A's self-test inversion if applied); ``mismatch_fields`` is zero
+  when ``mismatch`` is low;
 * no miss: every enabled, qualified difference of armed cycle *t* with ``rst``
   low is in ``mismatch_fields`` of *t* + 1;
 * no alarm before ``DELAY`` cycles after reset;
 * ``lockstep_error`` holds until a clearing write of ``STATUS.ERROR`` or
-  ``rst``, and rises only with a real event or an injected event with
-  ``INJ_ERR``;
+  ``rst``, and rises only with a real event, an injected event with
+  ``INJ_ERR``, or a comparator fault (real, or injected with ``INJ_ERR``);
+* the units agree: the two registered results disagree only in the cycle after
+  a self-test applied to one unit only; each unit's result is its gated
+  ``De | Ie`` of the cycle before (unit B's inverted);
+* a disagreement with ``rst`` low sets ``STATUS.CMP_FAULT`` at the next edge;
+  ``STATUS.CMP_FAULT`` holds until a clearing write or ``rst``;
+* the two-rail pair: complementary exactly when ``STATUS.ERROR`` is clear,
+  ``lockstep_error_p`` inverts at every edge with ``rst`` low, (0, 1) after an
+  edge with ``rst`` high;
 * ``COUNT`` never decreases except by a write or ``rst`` and never wraps;
-* ``inj_mask`` has at most one bit set;
+* ``inj_mask_a`` and ``inj_mask_b`` have at most one bit set, and are the
+  one-hot of the pending index for the chosen units and zero otherwise;
 * APB: ``s_apb_pready`` high; ``s_apb_pslverr`` only in an access phase;
   ``s_apb_prdata`` zero outside the access phase of a read;
 * with ``DELAY`` 0, ``shd_in == pri_in``; otherwise ``shd_in`` equals
@@ -608,20 +859,22 @@ Reset and idle
 ==============
 
 Every flop resets synchronously: both delay lines (to their reset values), the
-warm-up counter, the registered compare result, ``CTRL`` (to ``0x3``),
-``STATUS``, ``COUNT``, the self-test pending flag, index and fields, and the
-cycle counter. The record fields are not reset: nothing reads them before they
-are written, and the registers read them as zero while ``STATUS.MISMATCH`` is
-clear.
+warm-up counter, both units' registered results (unit A's to zero, unit B's
+to all ones), ``CTRL`` (to ``0x3``), ``STATUS``, ``COUNT``, the self-test
+pending flag, index, unit bits and fields, the single-unit flag of the
+cross-check, the cycle counter and the two-rail pair (to 0, 1). The record
+fields are not reset: nothing reads them before they are written, and the
+registers read them as zero while ``STATUS.MISMATCH`` is clear.
 
 In the first cycle with ``rst`` high the outputs still follow the state from
 before; from the first reset edge on the state is the reset state. Nothing is
-compared or recorded in a cycle with ``rst`` high.
+compared or recorded in a cycle with ``rst`` high, and no comparator fault is
+taken in such a cycle.
 
-*Idle*: ``mismatch``, ``mismatch_fields`` and ``lockstep_error`` low, ``STATUS``
-and ``COUNT`` zero, no self-test pending, ``CTRL`` at ``0x3``. From any initial
-state the block is idle from the cycle after the first edge at which ``rst`` is
-sampled high.
+*Idle*: ``mismatch``, ``mismatch_fields`` and ``lockstep_error`` low, the pair
+complementary, ``STATUS`` and ``COUNT`` zero, no self-test pending, ``CTRL`` at
+``0x3``. From any initial state the block is idle from the cycle after the first
+edge at which ``rst`` is sampled high.
 
 Timing and implementation
 =========================
@@ -635,13 +888,21 @@ combinational feed-through has 8 ns.
   ``s_apb_paddr`` to ``s_apb_prdata`` and ``s_apb_pslverr``). Both must fit
   8 ns.
 * Input to register: the compare of ``shd_*`` (and ``pri_*`` with ``DELAY`` 0)
-  against ``pri_cmp``, about 75 XOR gates and an OR tree per field, into the
-  registered result; 14 ns available.
+  against ``pri_cmp``, about 75 XOR gates and an OR tree per field, into each
+  unit's registered result and into the status, count and record; 14 ns
+  available. Unit B adds an inverter level at its inputs.
+* The cross-check is flop to flop (results to ``STATUS`` and the pair).
 * Every output but ``shd_in`` (``DELAY`` 0) and the APB read path comes from a
   flop.
 
 About 3 x (``IN_W`` + ``CMP_W``) flops for the delay lines at ``DELAY`` 3 plus
-about 200 for the registers and record: under 600 flops.
+about 220 for the units, registers, record and pair: under 600 flops.
+
+Synthesis (``flow/kite_lockstep``): hierarchical, with ``kl_unit_a`` and
+``kl_unit_b`` kept and every other module flattened, so the netlist has the
+two unit hierarchies ``u_unit_a`` and ``u_unit_b``. ``make synth-kite_lockstep``
+prints each kept hierarchy's cells and flops from the synthesis report and
+fails if either is missing, empty or without flops.
 
 Targets and the make targets that measure them
 ==============================================
@@ -654,14 +915,22 @@ Targets and the make targets that measure them
      - measured by
    * - false alarms in identical runs, idle cycles with random unqualified
        outputs, GCD routine and random programs, every ``DELAY`` 0 .. 3
-     - zero in at least 2,000,000 cycles
+     - zero in at least 2,000,000 cycles, and no comparator fault
      - ``make test-kite_lockstep``
    * - single flipped shadow bits in any compared field, random cycles
      - at least 10,000 flipped, every one flagged within two cycles with the
        right group and fields
      - ``make test-kite_lockstep``
-   * - register self-test of every compared bit
+   * - register self-test of every compared bit, both units
      - every one flagged
+     - ``make test-kite_lockstep``
+   * - self-test of every compared bit in unit A only and in unit B only
+     - every one raises ``STATUS.CMP_FAULT``, and the error outputs only with
+       ``INJ_ERR``
+     - ``make test-kite_lockstep``
+   * - two-rail pair
+     - complementary in every cycle without a recorded error, equal in every
+       cycle with one, ``lockstep_error_p`` alternating out of reset
      - ``make test-kite_lockstep``
    * - idle after reset from random initial state
      - the cycle after the first reset edge
@@ -671,6 +940,9 @@ Targets and the make targets that measure them
      - ``make lint-kite_lockstep``, ``make elab-kite_lockstep``
    * - floorplan timing, slow and fast corners
      - no negative slack, feed-throughs within 8 ns
+     - ``make synth-kite_lockstep``
+   * - both compare units in the synthesized netlist
+     - each hierarchy listed with its cells and flops, none empty
      - ``make synth-kite_lockstep``
 
 Verification
@@ -691,3 +963,107 @@ its default, a 3-bit ``COUNT_W`` among them), with the bound checkers compiled
 in and a random initial state. ``kl_compare`` has a unit test of its own against
 the model's compare rules, and every parameter value just outside its range is
 checked to stop elaboration with its rule's name.
+
+Verification plan of release 1.0
+--------------------------------
+
+Tests (``make test-kite_lockstep``), written from this specification:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it shows
+   * - unit test of ``kl_delay_line``, Verilator top, ``DEPTH`` 0 to 3 and two
+       widths, random ``din``, resets in operation, random initial state
+     - ``dout`` is ``din`` of ``DEPTH`` cycles earlier, or the reset value
+       where that cycle was before the last reset edge; a wire at ``DEPTH`` 0
+   * - unit test of ``kl_regs``, Verilator top, its compare inputs driven from a
+       model, including results of the two units that disagree (unreachable in
+       the block), every ``CTRL``, ``STATUS`` and ``INJECT`` write, random
+       initial state
+     - status, count, record, self-test state, cross-check, ``STATUS.CMP_FAULT``,
+       ``STATUS.ERROR`` and the pair as specified, every cycle, against the
+       model
+   * - unit test of ``kl_compare_inv`` and of each unit, Verilator tops
+     - the same fields as ``kl_compare`` on the un-inverted vectors; each
+       unit's registered result and gating
+   * - boot self-test, at every ``DELAY``
+     - the sequence of section "Boot self-test" reads every expected value
+   * - single-unit self-tests of every compared bit, each unit, with and
+       without ``INJ_ERR``
+     - ``STATUS.CMP_FAULT`` at the specified cycle; ``STATUS.ERROR`` and the
+       pair only with ``INJ_ERR``; ``mismatch`` only with unit A inverted;
+       ``COUNT`` and the record unchanged
+   * - ``INJECT`` with both unit bits, clears of ``STATUS.CMP_FAULT`` and
+       ``STATUS.ERROR`` in the cycle of a comparator fault, ``CHECK`` reads
+     - the write is ignored; the event wins over the clear; ``CHECK`` as
+       specified
+   * - two-rail pair in every test
+     - the pair as specified in every cycle (model), reset value (0, 1),
+       alternating in the warm-up
+   * - planted faults, each in a copy of the RTL in the build folder: a result
+       flop of one unit stuck at 0 and at 1, one unit's field difference stuck
+       at 0, one rail stuck at each value
+     - each is seen: a real comparator fault (``STATUS.CMP_FAULT``, error
+       outputs) at the first real difference or the boot self-test, or an
+       equal pair; the product has no switch for them
+
+Formal properties (SymbiYosys, each with a concurrent twin bound in every
+simulation), at ``DELAY`` 0 and 2, with a cover run for each:
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - exact meaning
+   * - equal outputs, no alarm
+     - in any cycle *t* after the first reset edge with no self-test pending,
+       if every enabled field is equal where it is qualified (``De`` = 0 by the
+       rules of section "Compare groups", computed in the proof from
+       ``pri_cmp`` and ``shd_cmp``), then ``mismatch`` is low and
+       ``mismatch_fields`` is zero in *t* + 1, and the two results agree in
+       *t* + 1
+   * - a difference is flagged with its fields
+     - in any armed cycle *t* with ``rst`` low and no self-test pending, if a
+       qualified field differs and its group is enabled, ``mismatch`` is high
+       in *t* + 1 (within two cycles) and ``mismatch_fields`` in *t* + 1 equals
+       the enabled, qualified differing fields of *t* exactly
+   * - a disagreement of the units raises the comparator fault
+     - if the two registered results disagree in a cycle *t* with ``rst`` low,
+       ``STATUS.CMP_FAULT`` is set in *t* + 1, and ``STATUS.ERROR`` is set in
+       *t* + 1 unless the cycle before *t* applied a single-unit self-test
+       and ``CTRL.INJ_ERR`` was clear in *t*; proved on the design (the
+       disagreement reached by a single-unit self-test) and with one unit's
+       result flops left free (a faulty unit)
+   * - the units agree
+     - the two registered results disagree in cycle *t* only if cycle *t* - 1
+       applied a self-test to one unit only
+   * - two-rail pair
+     - in every cycle after the first reset edge, ``lockstep_error_p !=
+       lockstep_error_n`` exactly when ``STATUS.ERROR`` is clear;
+       ``lockstep_error_p`` inverts at every edge with ``rst`` low
+
+Cover points (``c_*``, in the bound checkers; each is also a cover run of the
+proof harness):
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - event
+   * - ``c_lockstep_real_event``, ``c_lockstep_inj_event``
+     - a real event; an injected event
+   * - ``c_lockstep_equal_write``
+     - an armed cycle in which both cores write and every field is equal
+   * - ``c_lockstep_diff_req``, ``c_lockstep_diff_addr``,
+       ``c_lockstep_diff_we``, ``c_lockstep_diff_wdata``, ``c_lockstep_diff_aux``
+     - an armed, enabled, qualified difference of that field
+   * - ``c_regs_cmp_fault_only_a``, ``c_regs_cmp_fault_only_b``
+     - a comparator fault after a self-test of unit A only, of unit B only
+   * - ``c_regs_cmp_fault_error``
+     - a comparator fault that sets ``STATUS.ERROR``
+   * - ``c_regs_pair_equal``, ``c_regs_pair_cleared``
+     - the pair equal; the pair complementary again after a clearing write
+   * - ``c_regs_count_saturated``
+     - ``COUNT`` at its maximum

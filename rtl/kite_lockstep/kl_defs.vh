@@ -61,9 +61,10 @@ localparam [11:0] KL_REG_FIRST_PRI_ADDR = 12'h01C;
 localparam [11:0] KL_REG_FIRST_SHD_ADDR = 12'h020;
 localparam [11:0] KL_REG_INJECT = 12'h024;
 localparam [11:0] KL_REG_CYCLE = 12'h028;
+localparam [11:0] KL_REG_CHECK = 12'h02C;
 
-// ID: block code "KL", version 0.1.
-localparam [31:0] KL_ID_VALUE = 32'h4B4C_0001;
+// ID: block code "KL", version 1.0 (major 1, minor 0).
+localparam [31:0] KL_ID_VALUE = 32'h4B4C_0100;
 
 // CONFIG field positions.
 localparam integer KL_CONFIG_DELAY_LSB = 0;
@@ -82,7 +83,8 @@ localparam [2:0] KL_CTRL_RESET = 3'b011;
 localparam integer KL_STATUS_MISMATCH_BIT = 0;
 localparam integer KL_STATUS_INJECTED_BIT = 1;
 localparam integer KL_STATUS_ERROR_BIT = 2;
-localparam integer KL_STATUS_W = 3;
+localparam integer KL_STATUS_CMP_FAULT_BIT = 3;
+localparam integer KL_STATUS_W = 4;
 
 // FIRST_INFO field positions.
 localparam integer KL_INFO_FIELDS_LSB = 0;
@@ -95,6 +97,20 @@ localparam integer KL_INJ_INDEX_LSB = 0;
 localparam integer KL_INJ_INDEX_W = 7;
 localparam integer KL_INJ_ARM_BIT = 8;
 localparam integer KL_INJ_PENDING_BIT = 8;
+localparam integer KL_INJ_ONLY_A_BIT = 12;
+localparam integer KL_INJ_ONLY_B_BIT = 13;
 localparam integer KL_INJ_FIELDS_LSB = 16;
+
+// CHECK field positions: both units' registered results (active high) and the pair.
+localparam integer KL_CHECK_A_FIELDS_LSB = 0;
+localparam integer KL_CHECK_A_ANY_BIT = 5;
+localparam integer KL_CHECK_B_FIELDS_LSB = 8;
+localparam integer KL_CHECK_B_ANY_BIT = 13;
+localparam integer KL_CHECK_ERROR_P_BIT = 16;
+localparam integer KL_CHECK_ERROR_N_BIT = 17;
+
+// Two-rail error pair: its complementary reset value.
+localparam [0:0] KL_ERROR_P_RESET = 1'b0;
+localparam [0:0] KL_ERROR_N_RESET = 1'b1;
 
 /* verilator lint_on UNUSEDPARAM */
