@@ -16,6 +16,12 @@ aborts any access that the memory leaves un-granted for too long, gives a
 bring-up host cycle-stolen access to memory and keeps a flop trace of memory
 transactions that freezes on the first fault.
 
+Release 1.1 adds, all reached through the bring-up port's register window and
+with the ports of release 1.0 unchanged: two programmable write-protect windows
+checked on the zero-latency core path, two watchpoints on the transaction
+record, a trace capture filter with a post-trigger count, a run-time timeout
+limit and five event counters.
+
 The port it guards is the one described in *Plasma processor laboratory guide:
 GCD experiment*, section 4.1 (module hierarchy: ``address_next`` and
 ``byte_we_next`` one cycle ahead, the top three address bits ``000`` selecting
@@ -79,7 +85,9 @@ Parameters
    * - ``TIMEOUT``
      - 256
      - 2 .. 511
-     - un-granted memory-port cycles after which the access is aborted
+     - un-granted memory-port cycles after which the access is aborted: the
+       reset value and the largest legal value of the run-time limit
+       ``TIMEOUT_LIMIT``
    * - ``TRACE_DEPTH``
      - 32
      - 2, 4, 8, 16, 32
@@ -424,6 +432,10 @@ armed), combinationally:
 * *RAM window*: window is ``000``. *Alias*: RAM window and the alias field not
   zero. *Protected hit*: RAM window, enables not zero, protection armed and the
   RAM word index below ``PROTECT_TOP``.
+* *Window hit*: RAM window, enables not zero, and for either write-protect
+  window *n*: enabled, ``WINn_BASE`` <= RAM word index < ``WINn_LIMIT`` (see
+  Write-protect windows). It gives the code PROTECTED, exactly as a protected
+  hit does, and needs no protection arming.
 * *Legal enables*: ``0000``, ``0001``, ``0010``, ``0100``, ``1000``, ``0011``,
   ``1100``, ``1111``. Anything else (for example ``0110`` on a halfword store)
   is illegal, in every window.
@@ -455,12 +467,16 @@ armed), combinationally:
      - enables forced to zero; the address is passed unchanged
    * - PROTECTED
      - 4
-     - protected hit
+     - protected hit or window hit
      - enables forced to zero
    * - TIMEOUT
      - 5
-     - un-granted for TIMEOUT cycles
+     - un-granted for the timeout limit's cycles
      - aborted (see Watchdog)
+   * - WATCH
+     - 6
+     - a watchpoint matched a transaction record (not a check: see Watchpoints)
+     - none: the access is neither blocked nor changed
 
 The action of several conditions is their union, always "no write"; the code
 is the first in the table. A blocked core access still takes the memory's grant,
@@ -468,7 +484,8 @@ so a fault never adds a cycle. Addresses outside the RAM window go to the memory
 port unchanged (peripherals, external memory), with the enable check applied.
 
 Protection arms in the cycle after the synchronized ``boot_done`` is first seen
-high and stays armed until reset; it applies to both masters. A request already
+high and stays armed until reset; it applies to both masters. The write-protect
+windows follow the same rule for a change of their registers. A request already
 presented when protection arms keeps the check result of its first cycle (a
 paused core request, or a bring-up request checked at accept), so that arming
 never changes a request the memory may have seen; every request presented after
@@ -516,6 +533,76 @@ Trace); a request that stays paused is never reported again. A request that is
 replaced by a hold break is not completed and leaves no record; its successor
 carries the PROTOCOL code.
 
+Besides the held code, the checker registers the *held permit* (the request's
+write permit, below, at the same edges) so that the enables of a continuation
+need no compare of the held code.
+
+Write-protect windows
+=====================
+
+Two windows over the RAM, each a range of RAM word indices
+[``WINn_BASE``, ``WINn_LIMIT``) with an enable bit and a lock bit in
+``WINn_CTRL`` (register map below). A write by either owner into an enabled
+window is handled exactly as a write into the ``PROTECT_TOP`` region is for
+that owner:
+
+* core: the check code is PROTECTED and the enables are forced to zero in the
+  same cycle (the access goes to memory as a read and is recorded with
+  PROTECTED);
+* bring-up: the request is refused at accept with BLOCKED and raises a
+  PROTECTED fault event (``fev_b``); it never reaches the memory port;
+* when reported (``FAULT_MASK`` bit 4), the fault is logged and freezes the
+  trace like any PROTECTED fault.
+
+Reads are never affected. A window with ``WINn_LIMIT`` <= ``WINn_BASE`` is
+empty. The compare takes the RAM word index ``addr[RAM_WORDS_W-1:0]`` in the RAM
+window (``000``); an aliased address is ALIAS, first in priority. Windows do
+not depend on ``boot_done``: an enabled window protects from the cycle after its
+register write.
+
+.. list-table:: Window registers (n = 0, 1)
+   :header-rows: 1
+
+   * - register
+     - bits
+     - reset
+     - meaning
+   * - ``WINn_CTRL``
+     - [0] enable, [1] lock
+     - 0
+     - lock, once written 1, makes ``WINn_CTRL``, ``WINn_BASE`` and
+       ``WINn_LIMIT`` read-only until reset; the write that sets lock is
+       itself performed in full (its enable bit included)
+   * - ``WINn_BASE``
+     - [``RAM_WORDS_W``:0]
+     - 0
+     - first protected RAM word index
+   * - ``WINn_LIMIT``
+     - [``RAM_WORDS_W``:0]
+     - 0
+     - first RAM word index above the window (``2**RAM_WORDS_W`` covers the top
+       word)
+
+Bits above ``RAM_WORDS_W`` of a base or limit write are ignored and read zero.
+A write to a locked window's register is ignored and answers OKAY, like a write
+to a read-only register.
+
+**Timing of a change.** A window register write in cycle 1 of its register
+slot takes effect at the edge ending that cycle: the window applies to every
+request *first checked* from the next cycle on. A request already presented
+keeps the check result of its first cycle, as with protection arming: a paused
+core request keeps its held code and held permit (the continuation rule), and a
+bring-up request is checked once, in its accept cycle. So enabling a window
+never changes a request the memory may have seen, and disabling one never lets
+a paused, already-blocked write through.
+
+**The rule that formal and the checkers state.** No write into an enabled
+window reaches ``m_mem_we``, read as: in a cycle where the memory port carries
+a write request (requested enables not zero) of either owner whose RAM word
+index lay inside a window as that window stood (enable, base, limit) in the
+cycle the request was first checked (the core's first cycle of the request,
+``creq_first``; the bring-up's accept cycle), ``m_mem_we`` is zero. A window enabled after that cycle does not apply to the request.
+
 Arbiter
 =======
 
@@ -547,7 +634,11 @@ watchdog:
 
 * ``m_mem_req = (owner_dbg ? dreq_valid : creq_valid) & ~abort_now``;
 * ``m_mem_addr``, ``m_mem_wdata``: the owner's; ``m_mem_we``: the owner's
-  sanitized enables while ``m_mem_req`` is high, zero otherwise;
+  sanitized enables while ``m_mem_req`` is high, zero otherwise, built as
+  ``(core_sel & creq_valid & ~abort_now & creq_we) | (dbg_sel & ~abort_now &
+  dreq_we)`` with the two selects of Timing and implementation
+  (``core_sel & creq_valid`` is ``~owner_dbg & creq_valid``, ``dbg_sel`` is
+  ``owner_dbg & dreq_valid``);
 * ``s_core_grant = ~owner_dbg & creq_valid & ((m_mem_req & m_mem_grant) | abort_now)``;
 * bring-up completion ``dbg_done = owner_dbg & dreq_valid & ((m_mem_req & m_mem_grant) | abort_now)``;
 * data phase: a core access granted by the memory in *t* returns
@@ -575,9 +666,30 @@ Watchdog and abort
 ``kg_watchdog`` counts consecutive un-granted memory-port cycles
 (``m_mem_req & ~m_mem_grant``), whoever owns the port; the count clears on a
 granted or idle cycle. Cycle 0 is the first un-granted cycle, and in cycle *k*
-the registered count is *k*. When the registered count has reached TIMEOUT,
+the registered count is *k*. When the registered count has reached the
+registered timeout limit *L* (``TIMEOUT_LIMIT``, reset value TIMEOUT),
 ``abort_now`` is high: that cycle (cycle 256 by default) is the abort cycle.
-``abort_now`` comes from the registered count alone.
+``abort_now`` comes from the registered count and the registered limit alone
+(``count >= L``), never from this cycle's grant or a register write of this
+cycle. Below, TIMEOUT in the abort rules stands for *L*.
+
+Run-time timeout limit
+----------------------
+
+``TIMEOUT_LIMIT`` holds *L* in [8:0]; legal values are 2 .. TIMEOUT (the
+parameter is the largest limit the counter is built for). A write of a value
+outside 2 .. TIMEOUT (bits 31:9 included) is ignored: *L* keeps its value and
+the write answers OKAY. A legal write in cycle 1 of its register slot sets *L*
+at the edge ending that cycle; the count is not touched.
+
+A change while a request waits: in every cycle the abort decision compares the
+count reached so far with the limit in force in that cycle. So a waiting
+request is aborted in the first cycle in which its count is at least the limit
+of that cycle. With count *k* in the first cycle that has the new limit *L'*:
+if *k* < *L'* the abort comes at count *L'*; if *k* >= *L'*, that first cycle
+is the abort cycle. Raising the limit lets the waiting request wait up to
+*L'*. The record's wait field is the count at
+completion, at most TIMEOUT.
 
 In the abort cycle:
 
@@ -647,6 +759,10 @@ Checked request (``kg_req_check`` to ``kg_arbiter``), separate wires:
    * - ``creq_hold_break``
      - 1
      - the core broke its hold rule in this cycle
+   * - ``creq_permit``
+     - 1
+     - write permit: ``s_core_req`` high and the code NONE, built as the flat
+       AND of Timing and implementation
 
 Transaction record, 96 bits (``rec_data``, with ``rec_valid``), emitted by the
 arbiter once per memory-port request at its completion (grant or abort). It is
@@ -702,10 +818,64 @@ Fault event, 39 bits (``fev_*``):
    * - 38
      - valid
 
-All fields of a fault event are zero while it is not valid. Two fault events
-can occur in one cycle: ``fev_a``, built in the top level from
-a transaction record with a non-zero code, and ``fev_b``, from a refused
-bring-up request. They are taken in that order.
+All fields of a fault event are zero while it is not valid. Three fault
+events can occur in one cycle: ``fev_a``, built in the top level from a
+transaction record with a non-zero code; ``fev_w``, a watchpoint hit on that
+same record (code WATCH, with the record's owner, address and requested
+enables); and ``fev_b``, from a refused bring-up request. They are taken in
+that order: ``fev_a``, ``fev_w``, ``fev_b``. A record that carries a check (or
+TIMEOUT) code and also hits a watchpoint therefore gives two events in one
+cycle, the check code first: the first-fault record names the check code if
+it is reported, both sticky bits set, and the fault count adds both.
+
+Watchpoints
+===========
+
+Two watchpoints (``kg_watch``) watch the transaction record: every memory-port
+record, core or bring-up, granted or aborted, with or without a check code.
+Refused bring-up requests and register-window accesses make no record and are
+not watched. A hit never blocks or changes the access; it is a fault event of
+code WATCH (``fev_w``), reported through ``FAULT_MASK`` bit 6 like any fault
+(first-fault record, sticky status, count, trace freeze, ``fault``). Bit 6 of
+``FAULT_MASK`` is clear at reset, so watch hits are not reported until the
+mask enables them.
+
+Watchpoint *n* hits a record (``rec_valid``) when all of these hold:
+
+.. list-table::
+   :header-rows: 1
+
+   * - term
+     - from ``WATCHn_*``
+     - holds when
+   * - enabled
+     - ``CTRL`` [0]
+     - set
+   * - kind
+     - ``CTRL`` [1] reads, [2] writes
+     - requested enables zero and [1] set, or requested enables not zero and
+       [2] set (a write blocked to a read is still a write)
+   * - owner
+     - ``CTRL`` [3] core, [4] bring-up
+     - the bit of the record's owner is set ([3] for a core record, [4] for a
+       bring-up record)
+   * - address
+     - ``ADDR``, ``AMASK`` [``ADDR_W``-1:0]
+     - ``(rec_addr ^ ADDR) & AMASK`` is zero (a mask bit of 1 compares that bit;
+       ``AMASK`` zero matches every address)
+   * - data
+     - ``DATA``, ``DMASK`` [31:0]
+     - ``DMASK`` is zero, or the record is a write (requested enables not zero)
+       and ``(rec_wdata ^ DATA) & DMASK`` is zero
+
+The watch is evaluated combinationally from the record in the record's own
+cycle, off the core path: the record feeds only flops (fault logger, trace,
+``WATCH_STATUS``), never a port. So a reported hit freezes the trace in the
+record's cycle, and (post-trigger count 0) the frozen trace holds the hit record
+as its newest entry, exactly as for a record with a check code. Two watchpoints
+hitting one record give one WATCH event; ``WATCH_STATUS`` [*n*] records which
+watchpoint hit (sticky, set on every hit whatever the mask, write one to
+clear). A watch register write takes effect from the next cycle.
 
 Field positions, codes and register offsets are named once, as localparams, in
 ``rtl/kg_defs.vh``, which every module includes inside its body.
@@ -724,24 +894,71 @@ other first fault. TRACE_DEPTH entries of 96 bits live in ``kg_trace_store``, a
 flop array with no reset; only the write pointer, the entry count and the frozen
 flag are reset, and no entry is read before it is written.
 
+The trace has three states: *armed* (recording, waiting for a trigger),
+*post-trigger* (recording the last *N* records after a trigger) and *frozen*.
+``trace_frozen`` is the frozen state; ``TRACE_CTRL`` reads the post-trigger
+state in bit 1.
+
+**Capture filter** (``TRACE_CFG`` [1:0], reset 0). A record *passes* the
+filter when:
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode
+     - name
+     - a record passes when
+   * - 0
+     - all
+     - always (release 1.0 behaviour)
+   * - 1
+     - writes
+     - its requested enables are not zero
+   * - 2
+     - faults
+     - its code field is not NONE, or it hits a watchpoint (the fault mask is
+       not consulted)
+   * - 3
+     - owner
+     - its owner bit equals ``TRACE_CFG`` [2] (0 core, 1 bring-up)
+
+The filter decides only what is stored: every record still reaches the fault
+logger, the watchpoints, ``MAX_WAIT`` and the event counters.
+
+**Trigger.** A record is a *trigger* when its code is enabled in the fault
+mask (``fev_a`` reported) or it hits a watchpoint with bit 6 enabled
+(``fev_w`` reported); a reported ``fev_b`` is a trigger too. Only the armed
+state takes triggers.
+
+**Post-trigger count** *N* (``TRACE_CFG`` [``8+TIW-1``:8], 0 .. TRACE_DEPTH-1,
+reset 0). *N* is taken from ``TRACE_CFG`` at the trigger edge; a later write of
+``TRACE_CFG`` does not change a post-trigger phase in progress.
+
 At the edge ending cycle *t*, in this order:
 
 1. a re-arm write (``TRACE_CTRL`` bit 0) empties the trace and arms it; the
    record of cycle *t* is discarded with the old content;
-2. otherwise, if the trace is armed and ``rec_valid``: the record is written as
-   the newest entry (pointer +1, count +1 up to TRACE_DEPTH, oldest entry
-   overwritten when full); if its code is non-zero and enabled in the fault
-   mask, the trace freezes;
-3. otherwise (no re-arm), if the trace is armed and ``fev_b`` is valid with its
-   code enabled in the fault mask, the trace freezes, after writing the cycle's
-   record if there is one (``fev_a`` comes before ``fev_b``);
-4. a freeze-now write (``TRACE_CTRL`` bit 1) freezes the trace.
+2. otherwise, in the armed state, a record of cycle *t* is stored as the newest
+   entry (pointer +1, count +1 up to TRACE_DEPTH, oldest entry overwritten when
+   full) if it passes the filter *or is itself the trigger*: the triggering
+   record is always stored, even when the filter would drop it. If cycle *t*
+   has a trigger (the record, or a reported ``fev_b``, after the cycle's record
+   is stored if it passes), the trace freezes when *N* = 0 and otherwise enters
+   the post-trigger state with *N* records left;
+3. otherwise, in the post-trigger state, a record that passes the filter is
+   stored; when it is the last of the *N*, the trace freezes. Faults in this
+   state do not trigger again (they are still logged);
+4. a freeze-now write (``TRACE_CTRL`` bit 1) freezes the trace, from the armed
+   or the post-trigger state.
 
-A trace frozen by a memory-port fault holds that transaction as its newest
-entry; one frozen by a refused bring-up request holds the memory-port
-transactions up to and including that cycle, and the fault record holds the
-refused request. Entry *i* reads out
-oldest first: *i* = 0 is the oldest; an index not below the count reads zero.
+With *N* = 0 this is release 1.0's behaviour: a trace frozen by a memory-port
+fault holds that transaction as its newest entry; one frozen by a refused
+bring-up request holds the memory-port transactions up to and including that
+cycle, and the fault record holds the refused request. With *N* > 0 the
+triggering record is followed by the next *N* stored records, so the read-out
+shows the records before and after the fault; the fault record still names the
+first fault. Entry *i* reads out oldest first: *i* = 0 is the oldest; an index
+not below the count reads zero.
 
 Fault logger (inside ``kg_regs``)
 ---------------------------------
@@ -751,25 +968,64 @@ stands in that cycle (a mask write takes effect from the next cycle, for the
 logger and the trace alike).
 Masking stops reporting and freezing, never blocking or the response. At the
 edge ending cycle *t*, writes of cycle *t* act first, then the cycle's reported
-events (``fev_a`` before ``fev_b``):
+events (``fev_a``, then ``fev_w``, then ``fev_b``):
 
 * *first fault*: if ``fault`` is clear (after this cycle's clear), the first
   reported event is recorded: code, owner, address, enables, and the full
   cycle counter; ``fault`` sets and ``fault_code`` shows the code;
 * *sticky status*: bit *code* sets for every reported event;
-* *fault count*: adds the number of reported events, saturating at 65535;
+* *fault count*: adds the number of reported events (0 to 3), saturating at
+  65535;
 * *longest wait*: the largest record wait field seen (every record, faulting or
   not).
 
 ``fault`` and ``fault_code`` are registered; they stay until a write-one-to-clear
 of ``FAULT_STATUS`` bit 0 or reset.
 
+Event counters (``kg_counters``)
+--------------------------------
+
+Five 32-bit counters, each saturating at ``0xFFFFFFFF``, reset to zero and
+cleared by any write to its offset. A clear and an event in the same cycle
+leave the count at 1 (the write acts first, as for ``FAULT_COUNT``). Each
+counts at the edge ending a cycle *t* with ``rst`` low in which:
+
+.. list-table::
+   :header-rows: 1
+
+   * - counter
+     - counts a cycle in which
+   * - ``CNT_CORE_GRANT``
+     - a core record is made and is not timed out: a core access granted by
+       the memory (blocked writes included, since they take the grant)
+   * - ``CNT_CORE_PAUSE``
+     - ``s_core_pause`` is high (arbitration losses and memory wait states
+       alike; the abort cycle is not a pause cycle)
+   * - ``CNT_DBG_ACCESS``
+     - a bring-up record is made (a bring-up memory access completed by a grant
+       or an abort; register-window and refused requests are not memory
+       accesses)
+   * - ``CNT_ABORT``
+     - a record is made with the timed-out flag (either owner; an abort whose
+       core owner dropped its request makes no record and is not counted)
+   * - ``CNT_BLOCKED``
+     - a record is made whose requested enables are not zero and whose code is
+       PROTOCOL, ILLEGAL_BE, ALIAS or PROTECTED: a write whose enables were
+       forced to zero on the memory port (refused bring-up requests never
+       reach the port and are not counted)
+
+At most one record is made per cycle, so each counter adds at most 1.
+
 Register window (``kg_regs``)
 -----------------------------
 
 Word offset ``off = s_dbg_addr[7:0]``. Reads of a mapped offset answer OKAY.
 Writes are full-word (enables ``1111``); writes to read-only offsets are ignored
-and answer OKAY. Unmapped offsets answer DECODE and have no effect.
+and answer OKAY. Unmapped offsets (0x26 .. 0x7F, and the trace beyond
+TRACE_DEPTH) answer DECODE and have no effect. A register write takes effect
+at the edge ending its slot cycle, so it governs the guard from the next cycle.
+Register fields narrower than their word read zero above the field and ignore
+the bits written there.
 
 .. list-table::
    :header-rows: 1
@@ -781,8 +1037,8 @@ and answer OKAY. Unmapped offsets answer DECODE and have no effect.
    * - 0x00
      - ``ID``
      - RO
-     - ``0x4B470100``: [31:16] ``0x4B47`` ("KG"), [15:8] major version 1,
-       [7:0] minor version 0 (release 1.0)
+     - ``0x4B470101``: [31:16] ``0x4B47`` ("KG"), [15:8] major version 1,
+       [7:0] minor version 1 (release 1.1)
    * - 0x01
      - ``CONFIG0``
      - RO
@@ -798,7 +1054,7 @@ and answer OKAY. Unmapped offsets answer DECODE and have no effect.
    * - 0x04
      - ``FAULT_STATUS``
      - RW1C
-     - [0] fault, [5:1] sticky bit per code 1..5; write 1 to clear
+     - [0] fault, [6:1] sticky bit per code 1..6; write 1 to clear
    * - 0x05
      - ``FAULT_INFO``
      - RO
@@ -822,15 +1078,89 @@ and answer OKAY. Unmapped offsets answer DECODE and have no effect.
    * - 0x0A
      - ``FAULT_MASK``
      - RW
-     - [5:1] report enable per code; reset ``0x3E``; other bits read zero
+     - [6:1] report enable per code; reset ``0x3E`` (WATCH, bit 6, clear);
+       other bits read zero
    * - 0x0B
      - ``TRACE_CTRL``
      - RW
-     - write: [0] re-arm, [1] freeze now; read: [0] frozen, [15:8] count
+     - write: [0] re-arm, [1] freeze now; read: [0] frozen, [1] post-trigger
+       phase, [15:8] count
    * - 0x0C
      - ``CYCLE``
      - RO
      - free-running cycle counter (reset to zero)
+   * - 0x0D
+     - ``CONFIG2``
+     - RO
+     - ``0x00050202``: [3:0] write-protect windows (2), [7:4] watchpoints (2),
+       [19:16] event counters (5)
+   * - 0x0E
+     - ``TIMEOUT_LIMIT``
+     - RW
+     - [8:0] timeout limit *L*, reset TIMEOUT; a write outside 2 .. TIMEOUT is
+       ignored
+   * - 0x0F
+     - ``TRACE_CFG``
+     - RW
+     - [1:0] capture filter, [2] filter owner, [``8+TIW-1``:8] post-trigger
+       count *N*; reset 0; other bits read zero
+   * - 0x10, 0x13
+     - ``WIN0_CTRL``, ``WIN1_CTRL``
+     - RW
+     - [0] enable, [1] lock; reset 0; read-only once locked
+   * - 0x11, 0x14
+     - ``WIN0_BASE``, ``WIN1_BASE``
+     - RW
+     - [``RAM_WORDS_W``:0] first RAM word index; reset 0; read-only once locked
+   * - 0x12, 0x15
+     - ``WIN0_LIMIT``, ``WIN1_LIMIT``
+     - RW
+     - [``RAM_WORDS_W``:0] RAM word index above the window; reset 0; read-only
+       once locked
+   * - 0x16, 0x1B
+     - ``WATCH0_CTRL``, ``WATCH1_CTRL``
+     - RW
+     - [0] enable, [1] reads, [2] writes, [3] core, [4] bring-up; reset 0
+   * - 0x17, 0x1C
+     - ``WATCH0_ADDR``, ``WATCH1_ADDR``
+     - RW
+     - [``ADDR_W``-1:0] word address; reset 0
+   * - 0x18, 0x1D
+     - ``WATCH0_AMASK``, ``WATCH1_AMASK``
+     - RW
+     - [``ADDR_W``-1:0] address bits compared (1 = compared); reset 0
+   * - 0x19, 0x1E
+     - ``WATCH0_DATA``, ``WATCH1_DATA``
+     - RW
+     - [31:0] write-data value; reset 0
+   * - 0x1A, 0x1F
+     - ``WATCH0_DMASK``, ``WATCH1_DMASK``
+     - RW
+     - [31:0] data bits compared; zero: data not compared; reset 0
+   * - 0x20
+     - ``WATCH_STATUS``
+     - RW1C
+     - [1:0] sticky hit per watchpoint, set on every hit; write 1 to clear
+   * - 0x21
+     - ``CNT_CORE_GRANT``
+     - RW
+     - event counter (see Event counters); any write clears
+   * - 0x22
+     - ``CNT_CORE_PAUSE``
+     - RW
+     - event counter; any write clears
+   * - 0x23
+     - ``CNT_DBG_ACCESS``
+     - RW
+     - event counter; any write clears
+   * - 0x24
+     - ``CNT_ABORT``
+     - RW
+     - event counter; any write clears
+   * - 0x25
+     - ``CNT_BLOCKED``
+     - RW
+     - event counter; any write clears
    * - 0x80 + 4\ *i* + *w*
      - ``TRACE``
      - RO
@@ -842,7 +1172,19 @@ Unit interfaces
 
 Every unit takes ``clk`` and ``rst`` (stateful units) and the parameters it
 needs, with the same names and defaults as the top level. Widths:
-``AW = ADDR_W``, ``TIW = $clog2(TRACE_DEPTH)``, ``TCW = $clog2(TRACE_DEPTH+1)``.
+``AW = ADDR_W``, ``TIW = $clog2(TRACE_DEPTH)``, ``TCW = $clog2(TRACE_DEPTH+1)``,
+``WBW = RAM_WORDS_W + 1`` (a window bound).
+
+Window buses: ``win_enable`` [2] (bit *n* is window *n*), ``win_base`` and
+``win_limit`` [2*WBW], window *n* in bits [*n*\*WBW +: WBW]. Watch buses, per
+watchpoint *n*: ``watch_ctrl`` [10] (5 bits each, layout of ``WATCHn_CTRL``),
+``watch_addr`` and ``watch_amask`` [2*AW], ``watch_data`` and ``watch_dmask``
+[64], watchpoint *n* in bits [*n*\*width +: width]. Event counters:
+``event_inc``, ``event_clear`` [5] and ``event_count`` [160], counter *k* in
+bits [32\*k +: 32], in the order of the Event counters table (0 =
+``CNT_CORE_GRANT`` .. 4 = ``CNT_BLOCKED``). An input of release 1.1 at zero
+(windows and watchpoints disabled, filter 0, *N* 0, no write strobe) gives
+release 1.0's behaviour of the unit.
 
 ``kg_req_classify`` (``ADDR_W``, ``RAM_BYTES_LOG2``, ``PROTECT_TOP``),
 combinational:
@@ -866,6 +1208,10 @@ combinational:
      - in
      - 1
      - protection armed
+   * - ``win_enable``, ``win_base``, ``win_limit``
+     - in
+     - 2, 2*WBW, 2*WBW
+     - write-protect windows (registered state)
    * - ``in_ram``
      - out
      - 1
@@ -882,17 +1228,29 @@ combinational:
      - out
      - 4
      - ``we`` if code is NONE, else zero
+   * - ``check_ok``
+     - out
+     - 1
+     - code is NONE, computed as a flat AND of the parallel terms (legal
+       enables, no alias, no protected hit, no window hit), not from ``code``
 
 ``kg_req_check`` (``ADDR_W``, ``RAM_BYTES_LOG2``, ``PROTECT_TOP``): inputs
 ``s_core_req``, ``s_core_addr_next``, ``s_core_we_next``, ``s_core_wdata``,
 ``core_grant`` (the top's ``s_core_grant``, used only for registered state),
-``protect_armed``; outputs the checked request ``creq_valid``, ``creq_addr``,
-``creq_we``, ``creq_we_orig``, ``creq_wdata``, ``creq_code``, ``creq_first``,
-``creq_hold_break``. No output depends on ``core_grant`` combinationally.
+``protect_armed``, ``win_enable``, ``win_base``, ``win_limit``; outputs the
+checked request ``creq_valid``, ``creq_addr``, ``creq_we``, ``creq_we_orig``,
+``creq_wdata``, ``creq_code``, ``creq_first``, ``creq_hold_break``, and
+``creq_permit`` (the write permit; ``creq_we = creq_we_orig`` when it is high,
+else zero; it is high exactly when ``s_core_req`` is high and ``creq_code`` is
+NONE). No output depends on ``core_grant`` combinationally.
 
 ``kg_watchdog`` (``TIMEOUT``): inputs ``port_req`` (``m_mem_req`` as issued),
-``port_grant`` (``m_mem_grant``); outputs ``abort_now`` and ``wait_count`` [8:0]
-(the registered count, zero-extended; the TIMEOUT range keeps it within 511).
+``port_grant`` (``m_mem_grant``), ``limit_wr`` (a register write of
+``TIMEOUT_LIMIT`` this cycle) and ``limit_wdata`` [32]; outputs ``abort_now``,
+``wait_count`` [8:0] (the registered count, zero-extended; the TIMEOUT range
+keeps it within 511) and ``limit`` [8:0] (the registered limit *L*, for
+read-back). The limit register lives here, beside the count it is compared
+with; it resets to TIMEOUT and ignores a write outside 2 .. TIMEOUT.
 
 ``kg_arbiter`` (``ADDR_W``): inputs the checked request (``creq_valid``,
 ``creq_addr``, ``creq_we``, ``creq_we_orig``, ``creq_wdata``, ``creq_code``),
@@ -905,7 +1263,8 @@ the bring-up memory request ``dreq_valid``, ``dreq_addr`` [AW], ``dreq_we``
 
 ``kg_dbg_port`` (``ADDR_W``, ``RAM_BYTES_LOG2``, ``PROTECT_TOP``): inputs
 ``s_dbg_req``, ``s_dbg_addr``, ``s_dbg_we``, ``s_dbg_wdata``,
-``protect_armed``, ``dbg_done``, ``dbg_rdata_valid``, ``dbg_rdata`` [32],
+``protect_armed``, ``win_enable``, ``win_base``, ``win_limit`` (to its
+classifier, at accept), ``dbg_done``, ``dbg_rdata_valid``, ``dbg_rdata`` [32],
 ``dbg_rdata_timeout``, ``reg_rdata`` [32], ``reg_decode_err``; outputs
 ``s_dbg_grant``, ``s_dbg_rvalid``, ``s_dbg_rdata``, ``s_dbg_rresp`` [2],
 ``dreq_valid``, ``dreq_addr``, ``dreq_we``, ``dreq_wdata``, ``reg_valid``
@@ -913,19 +1272,34 @@ the bring-up memory request ``dreq_valid``, ``dreq_addr`` [AW], ``dreq_we``
 ``reg_wdata`` [32], ``fev_b`` [39].
 
 ``kg_regs`` (all five parameters): inputs ``reg_valid``, ``reg_write``,
-``reg_offset`` [8], ``reg_wdata`` [32], ``fev_a`` [39], ``fev_b`` [39],
-``rec_valid``, ``rec_wait`` [9], ``protect_armed``, ``cycle_count`` [32],
-``trace_frozen``, ``trace_count`` [TCW], ``trace_rd_data`` [32]; outputs
-``reg_rdata`` [32] and ``reg_decode_err`` (combinational, for the access of
-this cycle), ``fault``, ``fault_code`` [3], ``fault_mask`` [8], ``trace_rearm``,
-``trace_freeze`` (one-cycle strobes, combinational from the write of this
-cycle), ``trace_rd_index`` [TIW], ``trace_rd_word`` [2].
+``reg_offset`` [8], ``reg_wdata`` [32], ``fev_a`` [39], ``fev_w`` [39],
+``fev_b`` [39], ``rec_valid``, ``rec_wait`` [9], ``protect_armed``,
+``cycle_count`` [32], ``trace_frozen``, ``trace_triggered``, ``trace_count``
+[TCW], ``trace_rd_data`` [32], ``watch_hit`` [2], ``timeout_limit`` [9],
+``event_count`` [160]; outputs ``reg_rdata`` [32] and ``reg_decode_err``
+(combinational, for the access of this cycle), ``fault``, ``fault_code`` [3],
+``fault_mask`` [8], ``trace_rearm``, ``trace_freeze`` (one-cycle strobes,
+combinational from the write of this cycle), ``trace_rd_index`` [TIW],
+``trace_rd_word`` [2], ``trace_filter`` [3] (``TRACE_CFG`` [2:0]),
+``trace_post`` [TIW], ``win_enable``, ``win_base``, ``win_limit``,
+``watch_ctrl``, ``watch_addr``, ``watch_amask``, ``watch_data``,
+``watch_dmask`` (registered), ``timeout_wr`` (strobe) and ``timeout_wdata``
+[32], ``event_clear`` [5] (strobes).
 
 ``kg_trace`` (``TRACE_DEPTH``): inputs ``rec_valid``, ``rec_data`` [96],
-``fev_b`` [39], ``fault_mask`` [8], ``rearm``, ``freeze``, ``rd_index`` [TIW], ``rd_word`` [2];
-outputs ``frozen``, ``count`` [TCW], ``rd_data`` [32] (entry ``rd_index``,
-oldest first, word ``rd_word``; zero for an index not below the count or word
-3).
+``fev_w`` [39], ``fev_b`` [39], ``fault_mask`` [8], ``rearm``, ``freeze``,
+``filter`` [3], ``post_count`` [TIW], ``rd_index`` [TIW], ``rd_word`` [2];
+outputs ``frozen``, ``triggered`` (post-trigger state), ``count`` [TCW],
+``rd_data`` [32] (entry ``rd_index``, oldest first, word ``rd_word``; zero for
+an index not below the count or word 3).
+
+``kg_watch`` (``ADDR_W``), combinational: inputs ``rec_valid``, ``rec_data``
+[96], ``watch_ctrl``, ``watch_addr``, ``watch_amask``, ``watch_data``,
+``watch_dmask``; outputs ``watch_hit`` [2] (per watchpoint, this cycle's
+record) and ``fev_w`` [39] (zero unless a hit).
+
+``kg_counters``: inputs ``event_inc`` [5], ``event_clear`` [5]; output
+``event_count`` [160], registered.
 
 ``kg_trace_store`` (``DEPTH``, ``WIDTH``): ``clk``, ``wr_en``, ``wr_addr``
 [TIW], ``wr_data`` [WIDTH], ``rd_addr`` [TIW], ``rd_data`` [WIDTH]
@@ -935,14 +1309,15 @@ oldest first, word ``rd_word``; zero for an index not below the count or word
 
 Instance names in ``kite_guard`` (the bound checkers refer to them):
 ``u_sync_boot``, ``u_req_check``, ``u_arbiter``, ``u_watchdog``,
-``u_dbg_port``, ``u_regs``, ``u_trace``; inside ``u_req_check`` the classifier
-is ``u_classify``, inside ``u_dbg_port`` it is ``u_classify``, inside
-``u_trace`` the array is ``u_store``. Top-level nets: ``protect_armed_reg``,
-``cycle_count_reg``, ``fev_a``, ``rec_valid``, ``rec_data``.
+``u_dbg_port``, ``u_regs``, ``u_trace``, ``u_watch``, ``u_counters``; inside
+``u_req_check`` the classifier is ``u_classify``, inside ``u_dbg_port`` it is
+``u_classify``, inside ``u_trace`` the array is ``u_store``. Top-level nets:
+``protect_armed_reg``, ``cycle_count_reg``, ``fev_a``, ``fev_w``,
+``rec_valid``, ``rec_data``, ``event_inc``.
 
 ``kite_guard`` holds, besides the instances: the protection-armed flop
 (set when ``kg_sync2``'s output is high, cleared by reset), the 32-bit cycle
-counter, ``s_core_pause`` and ``fev_a``.
+counter, ``s_core_pause``, ``fev_a`` and the counters' event terms.
 
 Reset and idle
 ==============
@@ -950,8 +1325,9 @@ Reset and idle
 Every control flop resets synchronously: the checker's paused and drop flags,
 the arbiter's lock, owner and data-phase flags, the watchdog count, the
 bring-up slot and response flags, the synchronizer, protection armed, the cycle
-counter, the trace pointer, count and frozen flag, and every register and fault
-flag. The trace array and the data fields of the held request, the slot and the
+counter, the trace pointer, count, frozen and post-trigger state, the timeout
+limit, the window, watchpoint and trace configuration registers, the watch
+status, the event counters, and every register and fault flag. The trace array and the data fields of the held request, the slot and the
 fault record are not reset; nothing reads them before they are written, and the
 register window reads the fault record as zero while ``fault`` is clear.
 
@@ -974,9 +1350,42 @@ Timing and implementation
 sky130hd, 50 MHz (20 ns), slow (ss, 100 C, 1.60 V) and fast (ff, -40 C,
 1.95 V) corners. Port budget: inputs arrive 6 ns after the edge, outputs are
 required 6 ns before it, so the combinational core path has 8 ns; every
-register-to-register path has the full period. All storage is flops (about
-3,300), nothing maps to a memory macro, and the block is expected well under
-15,000 cells.
+register-to-register path has the full period. All storage is flops, nothing
+maps to a memory macro, and the block is expected well under 15,000 cells.
+Release 1.0's features take about 3,300 flops (the trace array 3,072 of them);
+release 1.1's registers add about 500 by their widths (windows 52, watchpoints
+258, event counters 160, timeout limit, trace configuration and post-trigger
+state, watch status, held permit and the code-6 status and mask bits 28), so
+about 3,800 to 3,900 in all.
+
+In a system the guard sits in series with other logic on the core path (an
+address decode, a scrubber's write mux), and the whole stack must fit the same
+8 ns, so the guard's own ``s_core_*`` to ``m_mem_we`` path is kept short. Its
+structure:
+
+* **Write permit, a flat AND.** The core's write permit is an AND of terms
+  computed in parallel, each from the request and registered state only:
+  legal enables, no alias, no ``PROTECT_TOP`` hit, no hit in window 0, no hit
+  in window 1 (each window a pair of compares of the RAM word index against
+  registers), and the hold rule, selected by the registered paused flag: when
+  not paused, no drop pending and the classifier terms above; when paused, the
+  same-request compare (address, enables, a write's data, against the held
+  registers) and the registered held permit. No priority-encoded code is
+  compared with NONE on this path, and no term waits for another.
+* **Owner selects in parallel.** The arbiter computes a core-owner select and
+  a bring-up-owner select, each from registered state (lock, previous owner,
+  bring-up slot) and ``s_core_req``, and ``m_mem_we`` is the AND-OR of each
+  select with its master's enables and the registered abort term; the owner
+  choice is not a mux in series with the core's enables.
+* **The code stays off the path.** The priority-encoded check code feeds only
+  the transaction record, the fault logger and the trace (all ending in flops);
+  the watchpoints, the trace filter and the event counters likewise take the
+  record and end in flops.
+
+Target: ``s_core_*`` to ``m_mem_we`` at most 5.5 ns at the slow corner in the
+floorplan timing (the stock flow through floorplan on ``flow/config.mk``, then
+``flow/floorplan_sta.tcl``, as the companion blocks' ``make synth-<block>``
+runs it), inside the 8 ns port budget that ``make pnr`` signs off.
 
 Targets and the make targets that measure them
 ==============================================
@@ -1019,8 +1428,13 @@ Targets and the make targets that measure them
        slack, core path within 8 ns
      - ``make pnr``
    * - size
-     - about 3,300 flops, well under 15,000 cells
+     - about 3,300 flops for release 1.0's features plus about 500 for release
+       1.1's; well under 15,000 cells
      - ``make pnr``
+   * - core path ``s_core_*`` to ``m_mem_we``, floorplan, slow corner
+     - at most 5.5 ns
+     - floorplan timing (Timing and implementation); no make target runs it
+       for the guard yet
 
 Verification
 ============
@@ -1035,6 +1449,39 @@ Verification
 * Units: each unit has its own self-checking test with an independent model.
 * Bound checkers (``rtl/sva/``): handshakes and invariants of every unit and the
   top, on under ``--assert`` in every simulation.
+* Release 1.1 features, what each needs:
+
+  - *write-protect windows*: reference model and top-level tests of core and
+    bring-up writes inside, at and outside each bound, empty and full-RAM
+    windows, a window enabled, moved and disabled while a core write is paused
+    (the held code stands), lock (writes ignored after it, reset clears it), a
+    window and ``PROTECT_TOP`` together; the unit tests of ``kg_req_classify``,
+    ``kg_req_check`` and ``kg_dbg_port`` with windows; proof and bound twin of
+    "no write into a window enabled when the request was first checked reaches
+    ``m_mem_we``"; cover points ``cp_win_core_blocked``,
+    ``cp_win_dbg_blocked``, ``cp_win_enabled_while_paused``, ``cp_win_locked_write``;
+  - *watchpoints*: each term of the hit table alone and together, both owners,
+    a hit on a record with a check code (two events, order), masked and
+    reported hits, freeze on a hit; unit test of ``kg_watch``; cover points
+    ``cp_watch_hit_reported``, ``cp_watch_hit_masked``, ``cp_watch_with_code``;
+  - *trace filter and post-trigger*: each filter mode, a trigger the filter
+    would drop, *N* = 0, 1 and TRACE_DEPTH-1, freeze-now and re-arm in the
+    post-trigger state, faults during it; unit test of ``kg_trace``; bound
+    checks of the post-trigger count; cover points ``cp_trace_filter_drop``,
+    ``cp_trace_post_trigger``, ``cp_trace_post_freeze``,
+    ``cp_trace_trigger_filtered``;
+  - *timeout limit*: aborts at 2, at TIMEOUT and at values between, illegal
+    writes ignored, the limit lowered and raised while a request waits; unit
+    test of ``kg_watchdog``; proof and bound twin of "the abort comes exactly
+    when the registered count reaches the registered limit"; cover points
+    ``cp_timeout_programmed``, ``cp_timeout_changed_while_waiting``,
+    ``cp_timeout_write_ignored``;
+  - *event counters*: each counter against the model's count every cycle it is
+    read, clear with an event in the same cycle, saturation (forced by a
+    unit test of ``kg_counters``); cover points ``cp_counter_clear_with_event``
+    and one per counter incrementing;
+  - the floorplan timing of the core path against the 5.5 ns target.
+
 * Sign-off: SymbiYosys proofs of the key control properties, each also a
   concurrent property in the bound checkers; line, branch and cover-point
   coverage of all tests against the test plan (*kite-guard: test plan*); a table
