@@ -14,8 +14,10 @@ after the system's address decode has picked the RAM) and the four byte banks
 of the RAM, which are 13 bits wide instead of 8. It stores five check bits
 beside every data byte, a (13,8) single-error-correcting, double-error-detecting
 (SECDED) code, corrects single-bit errors on every read and reports double-bit
-errors. Its own engine walks the RAM in cycles the master leaves idle (a scrub
-read), writes corrected data back, and initialises the RAM after reset.
+errors. Its own engine walks the RAM, or a range of it, in cycles the master
+leaves idle (a scrub read), writes corrected data back, and initialises the RAM
+after reset. It scrubs continuously (the reset behaviour) or one pass per
+command, with a pass-done interrupt.
 
 The data path adds no cycle to any master access: check bits are encoded on the
 way in and decoded on the way out combinationally, and because the code is per
@@ -45,8 +47,9 @@ Block diagram
    s_mem_rdata <--+------- ks_datapath: 4 x ks_secded_dec (read)  <---------------------+--- m_ram_rdata[51:0]
    s_mem_rerr  <--+-------      |  rd_lane_ce/ue/syndrome                               |
                   |             v                                                       |
-   s_apb_* <------+------> ks_regs (APB completer, control, status, counts, records,    |
-                  |        error injection) -----> irq_uncorrectable, irq_correctable --+--> interrupts
+   s_apb_* <------+------> ks_regs (APB completer, control, scrub range, status, counts, |
+                  |        records, error injection) -> irq_uncorrectable,              |
+                  |                                     irq_correctable, irq_pass ------+--> interrupts
                   |                         -----> init_done (from ks_engine) ----------+--> init_done
                   +---------------------------------------------------------------------+
 
@@ -175,6 +178,11 @@ Top-level ports
      - 1
      - from a flop: STATUS.CE_THRESHOLD and CTRL.CE_IRQ_EN, one cycle after
        them
+   * - ``irq_pass``
+     - out
+     - 1
+     - from a flop: STATUS.PASS_DONE (one-pass mode's pass-done status) and
+       CTRL.PASS_IRQ_EN, one cycle after them
    * - ``s_apb_psel``
      - in
      - 1
@@ -266,7 +274,10 @@ Encoder (``ks_secded_enc``), with ``^`` for exclusive or::
    c3 = d4 ^ d5 ^ d6 ^ d7             (positions 9 10 11 12)
    p  = d7 ^ .. ^ d0 ^ c3 ^ c2 ^ c1 ^ c0   (all 13 bits have even parity)
 
-The data byte zero encodes to the all-zero code word.
+The data byte zero encodes to the all-zero code word. Each data bit lies in an
+odd number of the five sums except ``d3`` and ``d6``, so equivalently
+``p = d0 ^ d1 ^ d2 ^ d4 ^ d5 ^ d7``: every check bit is one flat exclusive-or
+of five or six data bits, a balanced tree of three two-input levels.
 
 Decoder (``ks_secded_dec``), from a received word with bits ``d'``, ``c'``,
 ``p'``::
@@ -458,11 +469,26 @@ Scrub engine
 ============
 
 Registers (all reset): the scrub address (the next word to read, reset 0), the
-gap count (cycles since the last scrub read was granted, reset 0) and the
-starvation count (reset 0), all 16 bits and saturating at 65535 except the
-address, which wraps at ``N``.
+gap count (cycles since the last scrub read was granted, reset 0), the
+starvation count (reset 0), both 16 bits and saturating at 65535, the restart
+flag (reset 0) and the pass-active flag (reset 0).
 
-* *Scrub due* = CTRL.SCRUB_EN and gap count at least TIMING.INTERVAL.
+Scrub range
+-----------
+
+SCRUB_START and SCRUB_END (reset 0 and ``N-1``: the whole RAM) name the first
+and the last word the engine reads. The range is circular: it holds the words
+START, START+1, ..., END counted modulo ``N``, so it has
+``R = ((END - START) mod N) + 1`` words. START equal to END is a range of one
+word; START above END is a range that runs through word ``N-1`` to word 0.
+
+::
+
+   N = 16, START 3, END 6:    . . . S x x E . . . . . . . . .   R = 4
+   N = 16, START 13, END 2:   x x E . . . . . . . . . . S x x   R = 6
+
+* *Scrub due* = CTRL.SCRUB_EN, the gap count at least TIMING.INTERVAL, the
+  restart flag clear, and either CTRL.ONE_PASS clear or a pass active.
 * At an edge where a scrub read is granted, the gap count becomes 1, otherwise
   it counts up by one. So with the master idle the reads are INTERVAL cycles
   apart; INTERVAL 0 and 1 both mean as fast as idle cycles allow (one read a
@@ -471,9 +497,9 @@ address, which wraps at ``N``.
   owner is SCRUB or WRITEBACK (the steal was issued), and counts up by one
   otherwise (a steal was wanted and not issued, including cycles where the
   port is locked to another owner).
-* At the grant of a scrub read the address advances; at the grant of the read
-  of word ``N-1`` the address wraps to 0, a pass is complete: PASS_COUNT counts
-  it and STATUS.PASS sets.
+* At the grant of a scrub read of word *a* the address becomes *a+1* modulo
+  ``N``, or START when *a* is END: a pass is complete, PASS_COUNT counts it
+  and STATUS.PASS sets. (Exception: a grant at a restart, below.)
 
 A due scrub read in an idle cycle costs the master nothing with a zero-wait
 RAM; a forced one pauses the master one cycle. Master requesting in every
@@ -496,24 +522,106 @@ A scrub read presented in an idle cycle to a RAM with wait states keeps the
 port until granted (lock); a master request arriving meanwhile is paused for
 those wait states.
 
+Restart: writes of the range
+----------------------------
+
+An APB write of SCRUB_START or SCRUB_END, or a pass command (below), sets the
+restart flag at the edge ending its access phase; the registers hold their new
+values from the next cycle. While the flag is set no scrub read is due. The
+flag clears at the first edge at which it is set and no scrub read is on the
+port un-granted (owner SCRUB with ``m_ram_grant`` low); at that edge the scrub
+address becomes SCRUB_START (its new value), and a scrub read granted at that
+edge (one that was locked on the port) counts no pass. So the restart never
+moves a request on the port, and the next scrub read is of START.
+
+.. list-table:: A range write in its access phase (cycle *a*)
+   :header-rows: 1
+
+   * - state in cycle *a*
+     - what follows
+   * - no scrub read due, none on the port
+     - the address becomes START at the edge ending *a+1*
+   * - a scrub read due, waiting for an idle cycle or for its force
+     - not issued in *a+1* (not due); the starvation count clears when no
+       write-back waits; the address becomes START at the edge ending *a+1*
+   * - a scrub read granted in *a*
+     - it completes at its address (data phase, errors counted), advances the
+       address and completes a pass of the old range if it read the old END;
+       the address becomes START at the edge ending *a+1*
+   * - a scrub read on the port, un-granted in *a* (RAM wait states)
+     - it stays on the port, same address (lock), until its grant; its data
+       phase and errors count; at its grant the address becomes START and no
+       pass counts
+   * - a write-back pending or on the port
+     - unaffected: it writes the word it read
+
+Whenever the restart flag is clear the scrub address lies in the range.
+
+One-pass mode
+-------------
+
+CTRL.ONE_PASS 0 (the reset value) is continuous scrubbing as above. With
+ONE_PASS 1 scrub reads are due only while a pass is active:
+
+* *Pass command*: a CTRL write with PASS_START and ONE_PASS both 1. At the
+  edge ending its access phase the pass becomes active and the restart flag
+  sets, so the pass begins at START. A command during an active pass restarts
+  it from START. A CTRL write with PASS_START 1 and ONE_PASS 0 is no command
+  (it selects continuous mode).
+* *Pass end*: at the grant of the scrub read of END while a pass is active,
+  ONE_PASS is set and no restart happens at that edge: the pass-active flag
+  clears, PASS_COUNT counts the pass, STATUS.PASS and STATUS.PASS_DONE set.
+  No scrub read is issued until the next command; a pending write-back still
+  is.
+* The pass-active flag clears at every edge at which ONE_PASS is 0 (as
+  registered) and no command is taken: clearing ONE_PASS ends a pass without
+  PASS_DONE, and continuous scrubbing resumes from the current address.
+* SCRUB_EN 0 pauses an active pass (no reads are due) without ending it; so
+  does init. A reset ends it.
+* STATUS.PASS_BUSY reads the pass-active flag. ``irq_pass`` in *t+1* =
+  CTRL.PASS_IRQ_EN & STATUS.PASS_DONE as registered in *t*.
+
+The owner rules are the same in both modes, so the starvation bound and the
+zero added cycles hold in both.
+
+::
+
+   one-pass mode, START 4, END 5, master idle, INTERVAL 0, zero-wait RAM
+   cycle            a      a+1    a+2    a+3    a+4    a+5
+   CTRL write       <PASS>
+   restart flag     _______/^^^^^^\___________________________
+   pass active      _______/^^^^^^^^^^^^^^^^^^^^\_____________
+   owner            M      M      S      S      M      M
+   m_ram_addr                     < 4  >< 5  >
+   STATUS.PASS_DONE ____________________________/^^^^^^^^^^^^^
+   irq_pass         ___________________________________/^^^^^^
+
 Full-pass bound (target)
 ------------------------
 
 With the master requesting in every cycle, a zero-wait RAM and no write-back,
-scrub reads are granted exactly ``max(INTERVAL, 1) + FORCE_AFTER`` cycles
-apart, so two consecutive pass completions are at most
+scrub reads are granted exactly ``S = max(INTERVAL, 1) + FORCE_AFTER`` cycles
+apart. For a range of *R* words:
 
-    ``T_pass = N x (max(INTERVAL, 1) + FORCE_AFTER)``
+* continuous mode: two consecutive pass completions are at most
+  ``T_pass = R x S`` cycles apart, and the first pass after the end of init
+  completes within ``T_pass`` cycles;
+* one-pass mode: with the pass command's access phase in cycle *a*, the read
+  of END is granted in cycle ``a + 1 + R x S`` at the latest, so STATUS.PASS_DONE
+  is set within ``T_one = R x S + 2`` cycles of *a* (from cycle *a + T_one* at
+  the latest) and ``irq_pass`` one cycle later. The first read waits for the
+  restart cycle *a+1*, then at most ``max(INTERVAL, 1) - 1`` cycles for the gap
+  count and FORCE_AFTER cycles for its force.
 
-cycles apart, and the first pass after the end of init completes within
-``T_pass`` cycles. Each write-back issued during the pass adds at most
-``FORCE_AFTER + 1`` cycles: with *K* write-backs between two pass completions
-the bound is ``T_pass + K x (FORCE_AFTER + 1)``. INTERVAL 0 or 1 with
-FORCE_AFTER 0 gives every cycle to the scrub engine and none to the master;
-a system with a running master sets FORCE_AFTER at least 1 or INTERVAL at
-least 2. With the defaults (N = 2048, INTERVAL 0,
-FORCE_AFTER 255) ``T_pass`` is 524,288 cycles (10.5 ms at 50 MHz), at a cost to
-the master of one cycle in 256.
+Both hold with init not active, SCRUB_EN set and no range write or command
+during the pass. Each write-back issued during the pass adds at most
+``FORCE_AFTER + 1`` cycles: with *K* write-backs the bounds are
+``T_pass + K x (FORCE_AFTER + 1)`` and ``T_one + K x (FORCE_AFTER + 1)``.
+INTERVAL 0 or 1 with FORCE_AFTER 0 gives every cycle to the scrub engine and
+none to the master; a system with a running master sets FORCE_AFTER at least 1
+or INTERVAL at least 2. With the defaults (R = N = 2048, INTERVAL 0,
+FORCE_AFTER 255) ``T_pass`` is 524,288 cycles (10.5 ms at 50 MHz) and ``T_one``
+524,290, at a cost to the master of one cycle in 256.
 
 Write-back engine
 =================
@@ -548,6 +656,23 @@ slot's lanes and the freshly encoded corrected bytes on all four lanes. At its
 grant the slot empties and WB_DONE counts one. Uncorrectable lanes are never
 written back. Clearing CTRL.WB_EN stops new write-backs from being found; it
 does not cancel a pending one.
+
+Why one slot is enough: a write-back that is dropped loses no data. Its word
+stays in RAM with the single-bit error, which the decoder corrects on every
+read meanwhile, and the scrub engine reads the word again on its next pass
+(continuous mode: within the full-pass bound; one-pass mode: the next
+commanded pass) and finds it again, by then with the slot free, as the slot is
+busy for at most ``FORCE_AFTER + 1`` cycles with a zero-wait RAM. Data is lost
+only when a second upset hits the same lane before the engine returns, a
+double error that any number of slots would leave uncorrectable too. A deeper
+queue would add an address, four lanes and 32 data bits of flops per entry
+and shorten no bound. WB_DROPPED counts every drop, so software sees how often
+one happens.
+
+Newer data includes init: no write-back is found while init is active or at
+the edge where an init command is taken, and an init command cancels a
+pending write-back unless the write-back owns the port (then it completes
+first). So no init word is ever overwritten by a stale write-back.
 
 Init engine
 ===========
@@ -608,7 +733,8 @@ bit is clear.
 
 Interrupts: ``irq_uncorrectable`` in *t+1* = CTRL.UE_IRQ_EN & STATUS.UE as
 registered in *t*; ``irq_correctable`` in *t+1* = CTRL.CE_IRQ_EN &
-STATUS.CE_THRESHOLD in *t*. Status bits set whether or not the interrupt is
+STATUS.CE_THRESHOLD in *t*; ``irq_pass`` in *t+1* = CTRL.PASS_IRQ_EN &
+STATUS.PASS_DONE in *t*. Status bits set whether or not the interrupt is
 enabled.
 
 Error injection
@@ -656,8 +782,9 @@ zero-extended to 16 bits.
    * - 0x000
      - ID
      - RO
-     - [31:16] block code ``0x4B53`` ("KS"), [15:8] major 0, [7:0] minor 1
-     - ``0x4B530001``
+     - [31:16] block code ``0x4B53`` ("KS"), [15:8] major 1, [7:0] minor 0
+       (version 1.0)
+     - ``0x4B530100``
    * - 0x004
      - CONFIG
      - RO
@@ -666,8 +793,9 @@ zero-extended to 16 bits.
    * - 0x008
      - CTRL
      - RW
-     - [0] SCRUB_EN, [1] WB_EN, [2] UE_IRQ_EN, [3] CE_IRQ_EN; [8] INIT (write
-       1 starts init, reads 0)
+     - [0] SCRUB_EN, [1] WB_EN, [2] UE_IRQ_EN, [3] CE_IRQ_EN, [4] ONE_PASS,
+       [5] PASS_IRQ_EN; [8] INIT (write 1 starts init, reads 0), [9]
+       PASS_START (write 1 with ONE_PASS 1 starts a pass, reads 0)
      - ``0x0000000F``
    * - 0x00C
      - TIMING
@@ -682,8 +810,9 @@ zero-extended to 16 bits.
    * - 0x014
      - STATUS
      - W1C / RO
-     - [0] UE, [1] CE, [2] CE_THRESHOLD, [3] PASS (W1C); [8] INIT_BUSY,
-       [9] WB_PENDING (RO)
+     - [0] UE, [1] CE, [2] CE_THRESHOLD, [3] PASS (any pass completed),
+       [4] PASS_DONE (a one-pass pass ended) (W1C); [8] INIT_BUSY,
+       [9] WB_PENDING, [10] PASS_BUSY (a one-pass pass is active) (RO)
      - 0, INIT_BUSY = ``INIT_ON_RESET``
    * - 0x018
      - CE_COUNT
@@ -742,8 +871,20 @@ zero-extended to 16 bits.
      - [12:0] MASK (code-word bits), [17:16] LANE, [31] ARM (cleared when a
        write takes the errors)
      - 0
+   * - 0x044
+     - SCRUB_START
+     - RW
+     - [15:0] first word of the scrub range (bits from ``AW`` up are ignored
+       and read 0); a write restarts the pass
+     - 0
+   * - 0x048
+     - SCRUB_END
+     - RW
+     - [15:0] last word of the scrub range (bits from ``AW`` up are ignored
+       and read 0); a write restarts the pass
+     - ``N-1``
 
-Offsets 0x044 to 0xFFC are unmapped (PSLVERR, read data zero). WB_DROPPED
+Offsets 0x04C to 0xFFC are unmapped (PSLVERR, read data zero). WB_DROPPED
 counts each write-back once: at one edge it adds one for a write-back found
 and refused, and one for a pending write-back that ends unwritten (all its
 lanes removed, or cancelled by an init command), so at most two.
@@ -769,45 +910,54 @@ Units
      - decoder
    * - ``ks_datapath``
      - none
-     - in: ``s_mem_wdata`` [32], ``wb_data`` [32], ``owner`` [2],
-       ``inject_apply`` [4], ``inject_mask`` [13], ``m_ram_rdata`` [52],
-       ``dphase_master``; out: ``m_ram_wdata`` [52], ``s_mem_rdata`` [32],
-       ``s_mem_rerr`` [4], ``rd_data_fixed`` [32], ``rd_lane_ce`` [4],
-       ``rd_lane_ue`` [4], ``rd_lane_syndrome`` [20] (lane *i* at
-       ``5i+4 .. 5i``)
-     - four encoders after the write-data select, injection, four decoders
-       (instances ``g_lane[i].u_enc``, ``g_lane[i].u_dec``); ``rd_*`` are
-       decoded in every cycle, ``s_mem_rdata`` and ``s_mem_rerr`` gated by
-       ``dphase_master``
+     - in: ``s_mem_wdata`` [32], ``wb_data`` [32], ``wdata_master``,
+       ``wdata_wb``, ``inject_master`` [4], ``inject_engine`` [4],
+       ``inject_mask`` [13], ``m_ram_rdata`` [52], ``dphase_master``; out:
+       ``m_ram_wdata`` [52], ``s_mem_rdata`` [32], ``s_mem_rerr`` [4],
+       ``rd_data_fixed`` [32], ``rd_lane_ce`` [4], ``rd_lane_ue`` [4],
+       ``rd_lane_syndrome`` [20] (lane *i* at ``5i+4 .. 5i``)
+     - four encoders of the master's data and four of the write-back data,
+       injection, a final select of the code word per lane, four decoders
+       (instances ``g_lane[i].u_enc``, ``g_lane[i].u_enc_wb``,
+       ``g_lane[i].u_dec``); ``rd_*`` are decoded in every cycle,
+       ``s_mem_rdata`` and ``s_mem_rerr`` gated by ``dphase_master``
    * - ``ks_engine``
      - ``RAM_BYTES_LOG2``, ``INIT_ON_RESET``
      - in: ``clk``, ``rst``, ``s_mem_req``, ``s_mem_addr`` [AW],
        ``s_mem_we`` [4], ``m_ram_grant``, ``scrub_en``, ``wb_en``,
        ``interval`` [16], ``force_after`` [16], ``init_start``,
-       ``inject_armed``, ``inject_lane`` [2], ``rd_lane_ce`` [4],
-       ``rd_data_fixed`` [32]; out: ``s_mem_grant``, ``m_ram_req``,
-       ``m_ram_addr`` [AW], ``m_ram_we`` [4], ``owner`` [2], ``wb_data`` [32],
-       ``inject_apply`` [4], ``inject_taken``, ``dphase_valid``,
-       ``dphase_master``, ``dphase_scrub``, ``dphase_addr`` [AW],
-       ``init_active``, ``wb_pending``, ``scrub_addr`` [AW], ``pass_done``,
-       ``wb_done``, ``wb_dropped`` [2]
-     - owner choice and lock, scrub engine, write-back slot, init engine, data
-       phase flags; ``pass_done``, ``wb_done``, ``wb_dropped`` (0 to 2) and
+       ``scrub_start`` [AW], ``scrub_end`` [AW], ``range_write``,
+       ``one_pass``, ``pass_start``, ``inject_armed``, ``inject_lane`` [2],
+       ``rd_lane_ce`` [4], ``rd_data_fixed`` [32]; out: ``s_mem_grant``,
+       ``m_ram_req``, ``m_ram_addr`` [AW], ``m_ram_we`` [4], ``owner`` [2],
+       ``wdata_master``, ``wdata_wb``, ``wb_data`` [32], ``inject_master``
+       [4], ``inject_engine`` [4], ``inject_apply`` [4], ``inject_taken``,
+       ``dphase_valid``, ``dphase_master``, ``dphase_scrub``, ``dphase_addr``
+       [AW], ``init_active``, ``wb_pending``, ``scrub_addr`` [AW],
+       ``pass_active``, ``pass_done``, ``pass_end``, ``wb_done``,
+       ``wb_dropped`` [2]
+     - owner choice and lock, scrub engine with its range, restart and
+       one-pass mode, write-back slot, init engine, data phase flags;
+       ``pass_done``, ``pass_end``, ``wb_done``, ``wb_dropped`` (0 to 2) and
        ``inject_taken`` describe the edge ending this cycle
    * - ``ks_regs``
      - ``RAM_BYTES_LOG2``, ``INIT_ON_RESET``
      - in: ``clk``, ``rst``, APB inputs, ``dphase_valid``, ``dphase_scrub``,
        ``dphase_addr`` [AW], ``rd_lane_ce`` [4], ``rd_lane_ue`` [4],
        ``rd_lane_syndrome`` [20], ``init_active``, ``wb_pending``,
-       ``scrub_addr`` [AW], ``pass_done``, ``wb_done``, ``wb_dropped`` [2],
-       ``inject_taken``; out: ``s_apb_prdata``, ``s_apb_pready``,
-       ``s_apb_pslverr``, ``scrub_en``, ``wb_en``, ``interval`` [16],
-       ``force_after`` [16], ``init_start``, ``inject_armed``,
-       ``inject_lane`` [2], ``inject_mask`` [13], ``irq_uncorrectable``,
-       ``irq_correctable``
-     - APB completer, control, status, counts, records, injection register,
-       interrupt flops; ``init_start`` is high in the access phase of a CTRL
-       write with bit INIT set
+       ``scrub_addr`` [AW], ``pass_active``, ``pass_done``, ``pass_end``,
+       ``wb_done``, ``wb_dropped`` [2], ``inject_taken``; out:
+       ``s_apb_prdata``, ``s_apb_pready``, ``s_apb_pslverr``, ``scrub_en``,
+       ``wb_en``, ``interval`` [16], ``force_after`` [16], ``init_start``,
+       ``scrub_start`` [AW], ``scrub_end`` [AW], ``range_write``,
+       ``one_pass``, ``pass_start``, ``inject_armed``, ``inject_lane`` [2],
+       ``inject_mask`` [13], ``irq_uncorrectable``, ``irq_correctable``,
+       ``irq_pass``
+     - APB completer, control, scrub range, status, counts, records,
+       injection register, interrupt flops; ``init_start`` is high in the
+       access phase of a CTRL write with bit INIT set, ``pass_start`` in that
+       of a pass command, ``range_write`` in that of a write of SCRUB_START or
+       SCRUB_END
    * - ``kite_scrub``
      - all
      - the top-level ports
@@ -816,7 +966,11 @@ Units
 
 ``dphase_valid = dphase_master | dphase_scrub``. ``inject_apply`` is the
 one-hot lane mask where injection applies this cycle (zero when not armed or
-no qualifying write is on the port). Internal port names may be refined by the
+no qualifying write is on the port), ``inject_master`` its part for a master
+write and ``inject_engine`` its part for an init write. ``wdata_master`` is
+high when the owner is MASTER or SCRUB (the code word of ``s_mem_wdata`` is on
+the port), ``wdata_wb`` when it is WRITEBACK. ``pass_end`` is the
+``pass_done`` that ends a one-pass pass. Internal port names may be refined by the
 RTL; the top-level ports, module names and instance names may not. Constants
 (offsets, field positions, owner codes, code-word layout, ID, parameter
 bounds, reset values) are in ``rtl/kite_scrub/ks_defs.vh``, included in each
@@ -841,12 +995,15 @@ properties, reset-qualified):
 * one owner per transfer: at most one of the master grant, a scrub-read grant,
   a write-back grant and an init grant in a cycle; ``m_ram_we`` is ``1111``
   under INIT, zero under SCRUB, the slot's lanes under WRITEBACK;
-* no write-back over newer data: a shadow of the lanes written by the master
-  since the read that found the write-back; a granted write-back never enables
-  one of them;
+* no write-back over newer data: a shadow of the lanes written by granted
+  master writes and init writes since the read that found the write-back; a
+  granted write-back never enables one of them;
 * init: ``s_mem_grant`` is low while init owns the port; init addresses advance
   by one per grant; ``init_done`` rises only after the grant of word ``N-1``;
 * decoder: ``err_correctable`` and ``err_uncorrectable`` never both high;
+* scrub engine: the concurrent twins of the formal properties below (section
+  "Verification plan"), and the scrub address in the range while no restart is
+  pending;
 * APB: ``s_apb_pready`` high; ``s_apb_prdata`` and ``s_apb_pslverr`` zero
   outside an access phase; the requester keeps ``paddr``, ``pwrite`` and
   ``pwdata`` stable from setup to access phase (assumption on the environment).
@@ -855,11 +1012,12 @@ Reset and idle
 ==============
 
 Every control flop has a synchronous reset: owner lock, data-phase flags,
-write-back pending, scrub address, gap and starvation counts, init active and
-address, every register, count, status bit and flag, and the APB and interrupt
-output flops. The write-back slot's address, lanes and data, the data-phase
-address and the record fields are not reset; nothing reads them before they are
-written, and the records read as zero while their status bit is clear.
+write-back pending, scrub address, gap and starvation counts, restart flag,
+pass-active flag, init active and address, every register, count, status bit
+and flag, and the APB and interrupt output flops. The write-back slot's
+address, lanes and data, the data-phase address and the record fields are not
+reset; nothing reads them before they are written, and the records read as
+zero while their status bit is clear.
 
 In the reset cycle itself the outputs follow the state from before; from the
 first reset edge on they follow the reset state. The master path stays live
@@ -870,9 +1028,10 @@ but nothing advances, is counted or recorded at a reset edge, and a grant at a
 reset edge starts no data phase.
 
 *Idle*: no lock, no data phase pending, no write-back pending, starvation count
-zero, init active equal to ``INIT_ON_RESET`` with the init address zero. From
-any initial state the block is idle after the first reset edge (target: within
-one cycle of reset).
+zero, restart flag and pass-active flag clear, scrub address zero, init active
+equal to ``INIT_ON_RESET`` with the init address zero. From any initial state
+the block is idle after the first reset edge (target: within one cycle of
+reset).
 
 Timing and implementation
 =========================
@@ -881,11 +1040,31 @@ sky130hd, 50 MHz, slow and fast corners, the guard's port budget: inputs 6 ns
 after the edge, outputs 6 ns before it. The combinational paths ``s_mem_*`` to
 ``m_ram_*`` (owner select, encoder, injection), ``m_ram_grant`` to
 ``s_mem_grant`` and ``m_ram_rdata`` to ``s_mem_rdata`` and ``s_mem_rerr``
-(decoder and correction) have 8 ns at the slow corner. All state is flops
-(about 400 with the defaults); no block RAM.
+(decoder and correction) have 8 ns at the slow corner. In a system the
+scrubber sits in series with the guard and the address decode on the
+core-to-RAM path, which must fit that 8 ns as a whole, so the master's path
+through the block is kept as short as the function allows:
+
+* The owner is computed twice from registered state alone, once for an idle
+  and once for a requesting master, and ``s_mem_req`` picks one: it is ready
+  in parallel with the master's address, enables and data, and never depends
+  on ``m_ram_grant``.
+* ``m_ram_we`` is ``s_mem_we`` through one select level (the other input is
+  the engine's enables, from registers and ``s_mem_req``); likewise
+  ``m_ram_addr`` from ``s_mem_addr``. ``m_ram_req`` is ``s_mem_req`` or the
+  engine's request for an idle cycle, one gate; ``s_mem_grant`` is
+  ``m_ram_grant`` through one gate.
+* ``m_ram_wdata``: each lane's code word of ``s_mem_wdata`` is a flat XOR tree
+  (section "SECDED code"), the injection mask enters by one XOR, and one select
+  level picks it or the engine's code word (write-back or init, encoded from
+  registers).
+
+All state is flops (about 400 with the defaults); no block RAM.
 
 Targets and the make targets that measure them
 ==============================================
+
+*R* is the scrub range's length, ``S = max(INTERVAL, 1) + FORCE_AFTER``.
 
 .. list-table::
    :header-rows: 1
@@ -894,16 +1073,20 @@ Targets and the make targets that measure them
      - figure
      - measured by
    * - cycles added to master accesses (granted cycle and data phase against
-       the pass-through timing)
+       the pass-through timing), continuous and one-pass mode
      - 0
      - ``make test`` (block-level harness)
    * - master pause cycles, zero-wait RAM: per forced scrub read or
-       write-back / per idle-cycle scrub read
+       write-back / per idle-cycle scrub read, both modes
      - at most 1 / 0
      - ``make test`` (block-level harness)
-   * - full pass under full master load, zero-wait RAM, no write-back / *K*
-       write-backs in the pass
-     - at most ``N x (max(INTERVAL, 1) + FORCE_AFTER)`` cycles / that plus
+   * - full pass under full master load, zero-wait RAM, continuous mode, no
+       write-back / *K* write-backs in the pass
+     - at most ``T_pass = R x S`` cycles / that plus ``K x (FORCE_AFTER + 1)``
+     - ``make test`` (block-level harness)
+   * - one-pass mode under full master load, zero-wait RAM: pass command's
+       access phase to STATUS.PASS_DONE set, no write-back / *K* write-backs
+     - at most ``T_one = R x S + 2`` cycles / that plus
        ``K x (FORCE_AFTER + 1)``
      - ``make test`` (block-level harness)
    * - injected single-bit errors corrected and counted; double-bit errors
@@ -913,19 +1096,31 @@ Targets and the make targets that measure them
    * - encoder and decoder, exhaustive: 256 data values, every single- and
        double-bit error of 13 bits
      - 100%
-     - ``make test`` (unit tests)
-   * - write-back over newer master data
+     - ``make test`` (unit tests), ``make formal-kite_scrub``
+   * - write-back over newer master or init data
      - never
-     - ``make test`` (memory model shadow copy)
+     - ``make test`` (memory model shadow copy and bound checker),
+       ``make formal-kite_scrub``
    * - idle after reset from random initial state
      - within 1 cycle
+     - ``make test``
+   * - ``RAM_BYTES_LOG2`` 4 and 18 simulated at block level
+     - all block tests that fit the size pass
      - ``make test``
    * - lint, elaboration clean
      - no warning unwaived
      - ``make lint``, ``make elab``
-   * - layout at 20 ns, slow and fast corners
+   * - synthesis and floorplan timing at 20 ns, slow and fast corners
      - no negative slack, feed-through paths within 8 ns
      - ``make synth-kite_scrub``
+   * - layout at 20 ns, slow and fast corners: every net routed, no router
+       DRC violation, no negative setup or hold slack, feed-through within
+       8 ns
+     - pass
+     - ``make pnr-kite_scrub``
+   * - line and branch coverage of ``rtl/kite_scrub/``; cover points below
+     - 90% each; every point hit
+     - ``make coverage-kite_scrub``
 
 Verification
 ============
@@ -946,3 +1141,161 @@ Verification
 * With the guard: ``kite_guard`` above ``kite_scrub``, the guard's RAM-window
   requests on ``s_mem_*``, the GCD routine and bring-up traffic with injected
   single-bit errors: the results are correct and every error is corrected.
+
+Verification plan for release 1.0
+---------------------------------
+
+Block-level tests (C++ harness and reference model), in addition to the
+above:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it shows
+   * - scrub range
+     - the reset range is the whole RAM; ranges with START below, equal to and
+       above END (through word ``N-1`` to 0): the reads visit exactly the
+       range's words in order, SCRUB_ADDR and PASS_COUNT follow the model
+   * - range writes
+     - a write of SCRUB_START or SCRUB_END in each case of the table in
+       section "Restart: writes of the range" (nothing wanted, a scrub read
+       due and waiting, one granted in the access phase, one un-granted with
+       RAM wait states, a write-back pending), and a write during init
+   * - one-pass mode
+     - command, pass end, STATUS.PASS_DONE and PASS_BUSY, ``irq_pass`` with
+       and without PASS_IRQ_EN, W1C of PASS_DONE in the cycle it sets, a
+       command during a pass, ONE_PASS cleared during a pass, SCRUB_EN
+       cleared during a pass, init and reset during a pass, PASS_START with
+       ONE_PASS 0
+   * - one-pass time
+     - under full master load, zero-wait RAM, the defaults and the small
+       builds: command to PASS_DONE within ``T_one`` (and the *K* write-back
+       bound), master pause cycles at most one per forced steal
+   * - zero added cycles in both modes
+     - master grant and data phase against the pass-through timing
+   * - dropped write-back
+     - a correctable word found while the slot is pending is counted in
+       WB_DROPPED and is found and written back on a later pass
+   * - stale write-back after init
+     - an init command around a found write-back (slot pending, on the port,
+       locked): no init word is overwritten, shown by the shadow RAM and by
+       the bound checker
+   * - ``RAM_BYTES_LOG2`` 4 and 18
+     - the block harness built and run at both ends of the range
+   * - registers
+     - ID ``0x4B530100``, CTRL bits 4, 5 and 9, STATUS bits 4 and 10,
+       SCRUB_START and SCRUB_END with their reset values and ignored high
+       bits, unmapped offsets from 0x04C
+
+Formal properties (SymbiYosys, ``make formal-kite_scrub``). Each is proved
+unbounded (induction or PDR) where the engine allows and is otherwise a bounded
+proof that says its depth; each has a concurrent twin of the same name in the
+bound checkers, run in every simulation. "Zero-wait RAM" is an assumption
+``m_ram_grant = m_ram_req`` in the proof; the twin states the same property
+under the same condition observed in the cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - meaning
+   * - ``master_same_cycle``
+     - zero added cycles: in every cycle in which the owner is MASTER and
+       ``s_mem_req`` is high, ``s_mem_grant`` equals ``m_ram_grant``, and
+       ``m_ram_req``, ``m_ram_addr`` and ``m_ram_we`` equal ``s_mem_req``,
+       ``s_mem_addr`` and ``s_mem_we``
+   * - ``owner_locked``
+     - a request on ``m_ram_*`` un-granted in *t-1* (``rst`` low) has in *t*
+       the same owner, and for an engine owner the same address and enables;
+       a master owner keeps them unless the master withdraws (then
+       ``m_ram_req`` is low) or changes its own request
+   * - ``idle_steal_no_pause``
+     - an idle-cycle scrub read never pauses the master: in a cycle with
+       ``s_mem_req`` high, no lock and init not active, the owner is SCRUB or
+       WRITEBACK only when the steal is forced; with a zero-wait RAM a master
+       is paused only in a cycle owned by init or by a forced steal
+   * - ``forced_steal_one_pause``
+     - with a zero-wait RAM and FORCE_AFTER at least 1, a master paused by a
+       granted scrub read or write-back in *t* that requests in *t+1*, with
+       init not active in *t+1*, is granted in *t+1*
+   * - ``wb_no_newer_data``
+     - a granted write-back writes the word its read found and never enables
+       a lane that a granted master write or a granted init write wrote since
+       that read (the data phase cycle included)
+   * - ``secded_correct``
+     - for every data byte and every single-bit error of its code word (13
+       positions), the decoder returns the byte, ``err_correctable`` high and
+       ``err_uncorrectable`` low; with no error, the byte and both low; the
+       encoder equals the specification function of section "SECDED code"
+   * - ``secded_detect``
+     - for every data byte and every double-bit error (78 pairs),
+       ``err_uncorrectable`` is high and ``err_correctable`` low, so no double
+       error is ever miscorrected
+   * - ``scrub_addr_in_range``
+     - while the restart flag is clear, the scrub address lies in the circular
+       range [SCRUB_START, SCRUB_END]
+   * - ``one_pass_stops``
+     - with ONE_PASS set and no pass active, no scrub read is presented
+       unless it is locked from an earlier cycle
+   * - ``pass_end_at_end``
+     - ``pass_done`` only at the grant of a scrub read of SCRUB_END, never at
+       a restart; ``pass_end`` only with a pass active in one-pass mode
+   * - covers
+     - each of ``c_forced_steal``, ``c_wb_granted``,
+       ``c_master_waits_behind_scrub``, ``c_range_write_locked``,
+       ``c_one_pass_done`` and ``c_wb_refused_slot_full`` is reachable
+
+Cover points of the test plan (``cover property`` in the bound checkers, each
+hit at least once in ``make coverage-kite_scrub``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - event
+   * - ``c_master_hold_break``
+     - a paused master changes its request
+   * - ``c_forced_steal``
+     - a scrub read or write-back granted while the master requests
+   * - ``c_master_withdraws_locked``
+     - a locked master withdraws its request
+   * - ``c_master_waits_behind_scrub``
+     - a master request paused behind a locked scrub read
+   * - ``c_wb_granted``
+     - a write-back granted
+   * - ``c_wb_after_newer_lane``
+     - a write-back granted after a master write removed one of its lanes
+   * - ``c_init_locked_out``
+     - init active but the port locked to another owner
+   * - ``c_wb_refused_slot_full``
+     - a write-back found while the slot is pending (dropped)
+   * - ``c_wb_found_in_init``
+     - correctable lanes in a data phase while init is active (dropped)
+   * - ``c_wb_cancelled_by_init``
+     - a pending write-back cancelled by an init command
+   * - ``c_range_write_idle``
+     - a range write with no scrub read due and none on the port
+   * - ``c_range_write_wanted``
+     - a range write while a scrub read is due and not issued
+   * - ``c_range_write_granted``
+     - a range write in the cycle a scrub read is granted
+   * - ``c_range_write_locked``
+     - a range write while a scrub read is on the port un-granted
+   * - ``c_restart_at_locked_grant``
+     - a locked scrub read granted at a restart (no pass counted)
+   * - ``c_range_wrap_through_top``
+     - a scrub read of word ``N-1`` granted inside a range with START above
+       END
+   * - ``c_range_one_word``
+     - a pass of a one-word range (START equal to END) completes
+   * - ``c_one_pass_done``
+     - a one-pass pass ends
+   * - ``c_one_pass_forced``
+     - a forced scrub read during a one-pass pass
+   * - ``c_pass_cmd_while_active``
+     - a pass command during an active pass
+   * - ``c_one_pass_cleared``
+     - ONE_PASS cleared while a pass is active
+   * - ``c_irq_pass``
+     - ``irq_pass`` rises

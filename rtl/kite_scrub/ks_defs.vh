@@ -29,6 +29,9 @@ localparam [7:0] KS_C0_DATA_MASK = 8'b0101_1011;
 localparam [7:0] KS_C1_DATA_MASK = 8'b0110_1101;
 localparam [7:0] KS_C2_DATA_MASK = 8'b1000_1110;
 localparam [7:0] KS_C3_DATA_MASK = 8'b1111_0000;
+// Data bits of the overall parity: those in an odd number of the five sums, so
+// the parity is one flat exclusive-or of data bits rather than a chain.
+localparam [7:0] KS_P_DATA_MASK = 8'b1011_0111;
 
 // Hamming position of each data bit (syndrome value of a single error in it).
 localparam [3:0] KS_POS_D0 = 4'd3;
@@ -72,9 +75,15 @@ localparam [11:0] KS_REG_SCRUB_ADDR = 12'h034;
 localparam [11:0] KS_REG_WB_DONE = 12'h038;
 localparam [11:0] KS_REG_WB_DROPPED = 12'h03C;
 localparam [11:0] KS_REG_INJECT = 12'h040;
-localparam [11:0] KS_REG_LAST = 12'h040;
+localparam [11:0] KS_REG_SCRUB_START = 12'h044;
+localparam [11:0] KS_REG_SCRUB_END = 12'h048;
+localparam [11:0] KS_REG_LAST = 12'h048;
 
-localparam [31:0] KS_ID_VALUE = 32'h4B53_0001;
+// ID: block code "KS", major 1, minor 0.
+localparam [31:0] KS_ID_VALUE = 32'h4B53_0100;
+
+// Word-address register fields (SCRUB_START, SCRUB_END, records, SCRUB_ADDR).
+localparam integer KS_ADDR_FIELD_W = 16;
 
 // CONFIG fields.
 localparam integer KS_CONFIG_RAM_LSB = 0;
@@ -85,8 +94,13 @@ localparam integer KS_CTRL_SCRUB_EN_BIT = 0;
 localparam integer KS_CTRL_WB_EN_BIT = 1;
 localparam integer KS_CTRL_UE_IRQ_EN_BIT = 2;
 localparam integer KS_CTRL_CE_IRQ_EN_BIT = 3;
+localparam integer KS_CTRL_ONE_PASS_BIT = 4;
+localparam integer KS_CTRL_PASS_IRQ_EN_BIT = 5;
 localparam integer KS_CTRL_INIT_BIT = 8;
-localparam [3:0] KS_CTRL_RESET = 4'b1111;
+localparam integer KS_CTRL_PASS_START_BIT = 9;
+// Stored CTRL bits 5..0; the commands in bits 8 and 9 read zero.
+localparam integer KS_CTRL_W = 6;
+localparam [5:0] KS_CTRL_RESET = 6'b00_1111;
 
 // TIMING fields and reset values.
 localparam integer KS_TIMING_INTERVAL_LSB = 0;
@@ -99,8 +113,10 @@ localparam integer KS_STATUS_UE_BIT = 0;
 localparam integer KS_STATUS_CE_BIT = 1;
 localparam integer KS_STATUS_CE_THRESHOLD_BIT = 2;
 localparam integer KS_STATUS_PASS_BIT = 3;
+localparam integer KS_STATUS_PASS_DONE_BIT = 4;
 localparam integer KS_STATUS_INIT_BUSY_BIT = 8;
 localparam integer KS_STATUS_WB_PENDING_BIT = 9;
+localparam integer KS_STATUS_PASS_BUSY_BIT = 10;
 
 // CE_INFO and UE_INFO fields.
 localparam integer KS_INFO_LANE_LSB = 0;
@@ -111,5 +127,9 @@ localparam integer KS_INFO_SOURCE_BIT = 12;
 localparam integer KS_INJECT_MASK_LSB = 0;
 localparam integer KS_INJECT_LANE_LSB = 16;
 localparam integer KS_INJECT_ARM_BIT = 31;
+
+// Scrub range reset: from word 0 to the last word (SCRUB_END resets to N-1,
+// all ones in the word-address width).
+localparam [15:0] KS_SCRUB_START_RESET = 16'd0;
 
 /* verilator lint_on UNUSEDPARAM */
