@@ -399,31 +399,35 @@ section "Compare groups" to the same cycle:
    * - ``u_unit_a`` (``kl_unit_a``, with ``u_compare``, ``kl_compare``)
      - ``pri_cmp``, ``shd_cmp`` as they are
      - differences by XOR and an OR tree per field; request qualification by AND
-     - ``result_a_fields`` [5] and ``result_a_any``, active high (0)
+     - ``result_a_fields`` [5], ``result_a_any`` and ``result_a_real`` [5],
+       active high (0)
    * - ``u_unit_b`` (``kl_unit_b``, with ``u_compare_inv``, ``kl_compare_inv``)
      - ``~pri_cmp``, ``~shd_cmp``, inverted in the top level, outside the unit
      - equalities by XNOR and an AND tree per field; request qualification by
        NOR of the active-low request bits, a write by NAND of the active-low
        enables
-     - ``result_b_fields_n`` [5] and ``result_b_any_n``, active low: each flop
-       holds the inverse of its unit-A twin (all ones)
+     - ``result_b_fields_n`` [5], ``result_b_any_n`` and ``result_b_real_n``
+       [5], active low: each flop holds the inverse of its unit-A twin (all
+       ones)
 
 Each unit takes the same ``compare_on`` (armed and ``rst`` low) and group
 enables ``field_en`` from ``u_regs`` and its own self-test mask (``inj_mask_a``,
 ``inj_mask_b``, section "Self-test"), gates its real fields ``D`` and test
 fields ``I`` itself (``De``, ``Ie``, zero while ``compare_on`` is low) and
-registers ``De | Ie`` and its OR at every edge with ``rst`` low (to its reset
-value at every edge with ``rst`` high). Unit A's registered result drives
-``mismatch`` and ``mismatch_fields``; unit A's ``De`` and ``Ie`` drive the
-status, count and record (section "Detection"); unit B's ``Ie`` joins unit A's
-for ``STATUS.INJECTED`` and ``INJECT.INJ_FIELDS`` only.
+registers ``De | Ie``, its OR and ``De`` alone at every edge with ``rst`` low
+(to its reset value at every edge with ``rst`` high). Unit A's registered
+``De | Ie`` and OR drive ``mismatch_fields`` and ``mismatch``; unit A's ``De``
+and ``Ie`` drive the status, count, record and ``STATUS.ERROR`` (section
+"Detection"); unit B's ``De`` drives the real events of the two-rail pair
+(section "Two-rail error pair"), and unit B's ``Ie`` joins unit A's for
+``STATUS.INJECTED`` and ``INJECT.INJ_FIELDS``.
 
 Cross-check
 -----------
 
 In every cycle ``u_regs`` compares the two registered results: the units
-*disagree* when any bit of ``result_a_fields``, ``result_a_any`` equals its
-active-low twin in unit B. A disagreement in a cycle with ``rst`` low is a
+*disagree* when any bit of ``result_a_fields``, ``result_a_any`` or
+``result_a_real`` equals its active-low twin in unit B. A disagreement in a cycle with ``rst`` low is a
 *comparator fault* event: it sets ``STATUS.CMP_FAULT`` at the edge ending that
 cycle, and ``STATUS.ERROR`` too unless it is an injected one (below) while
 ``CTRL.INJ_ERR`` is clear. A disagreement of the results of compared cycle *t*
@@ -439,7 +443,14 @@ in ``CHECK`` and runs the self-test of section "Boot self-test".
 
 What the redundancy covers: a stuck-at or a wrong gate anywhere in one unit's
 compare, qualification, enable gating or result flops (either the other unit
-flags a real difference alone, or a result flop disagrees with its twin). What
+flags a real difference alone, or a result flop disagrees with its twin). The
+real fields are registered apart from ``De | Ie`` because a fault in a unit's
+real path alone would otherwise be hidden by its test path, which gives the
+same fields while no self-test is pending. ``STATUS.ERROR`` takes its real
+events from unit A and the pair from unit B, so a fault in either chain leaves
+the other's error output working; the two then disagree, which the system sees
+as an equal pair before ``STATUS.ERROR`` rises, or as ``STATUS.ERROR`` with a
+complementary pair. What
 it does not: the delay lines, the warm-up counter and ``CTRL`` feed both units
 and are single; a stuck enable or ``compare_on`` shows as a failed self-test,
 not as a comparator fault.
@@ -522,10 +533,14 @@ within one cycle: the system's two-rail checker, sampling the pair at every
 ``rst`` is held the pair stands still at its complementary reset value.
 
 The pair keeps its own copy of the error state: the error it shows in the next
-cycle is set and cleared by the same terms as ``STATUS.ERROR``, but held by the
-pair's own flops (*error now* is ``lockstep_error_p == lockstep_error_n``), not
-by the ``STATUS.ERROR`` flop. A stuck ``STATUS.ERROR`` flop therefore does not
-silence the pair, and a stuck pair flop breaks the complement rule.
+cycle is set and cleared by the same terms as ``STATUS.ERROR``, except that its
+real events are unit B's (``De`` of unit B non-zero) where ``STATUS.ERROR``'s
+are unit A's, and it is held by the pair's own flops (*error now* is
+``lockstep_error_p == lockstep_error_n``), not by the ``STATUS.ERROR`` flop. In a
+healthy block the two units' ``De`` are equal, so the pair and ``STATUS.ERROR``
+agree in every cycle; a stuck ``STATUS.ERROR`` flop or a fault in unit A's
+event path does not silence the pair, and a stuck pair flop breaks the
+complement rule.
 
 First-mismatch record and count
 ===============================
@@ -788,19 +803,21 @@ active high, equal to those of ``kl_compare`` on the un-inverted vectors.
 ``kl_unit_a`` (``ADDR_W``, ``AUX_W``): inputs ``clk``, ``rst``, ``compare_on``,
 ``field_en`` [5], ``pri_cmp``, ``shd_cmp``, ``inj_mask`` [CMP_W]; outputs
 ``real_enabled`` [5] (``De``), ``test_enabled`` [5] (``Ie``),
-``inj_qualified``, ``result_fields`` [5], ``result_any`` (registered). Holds
-``u_compare``.
+``inj_qualified``, ``result_fields`` [5], ``result_any``, ``result_real`` [5]
+(registered). Holds ``u_compare``.
 
 ``kl_unit_b`` (``ADDR_W``, ``AUX_W``): inputs ``clk``, ``rst``, ``compare_on``,
 ``field_en`` [5], ``pri_cmp_n``, ``shd_cmp_n``, ``inj_mask`` [CMP_W]; outputs
-``test_enabled`` [5] (``Ie``), ``inj_qualified``, ``result_fields_n`` [5],
-``result_any_n`` (registered, active low). Holds ``u_compare_inv``.
+``real_enabled`` [5] (``De``), ``test_enabled`` [5] (``Ie``),
+``inj_qualified``, ``result_fields_n`` [5], ``result_any_n``,
+``result_real_n`` [5] (registered, active low). Holds ``u_compare_inv``.
 
 ``kl_regs`` (``DELAY``, ``ADDR_W``, ``AUX_W``, ``COUNT_W``): inputs ``clk``,
 ``rst``, the APB inputs, from unit A ``real_fields_a`` [5] (``De``),
 ``test_fields_a`` [5] (``Ie``), ``inj_qualified_a``, ``result_a_fields`` [5],
-``result_a_any``, from unit B ``test_fields_b`` [5], ``inj_qualified_b``,
-``result_b_fields_n`` [5], ``result_b_any_n``, and ``cmp_pri_req``,
+``result_a_any``, ``result_a_real`` [5], from unit B ``real_fields_b`` [5],
+``test_fields_b`` [5], ``inj_qualified_b``, ``result_b_fields_n`` [5],
+``result_b_any_n``, ``result_b_real_n`` [5], and ``cmp_pri_req``,
 ``cmp_shd_req``, ``cmp_pri_addr`` [ADDR_W], ``cmp_shd_addr`` [ADDR_W] (from
 ``pri_cmp`` and ``shd_cmp``); outputs the APB outputs, ``compare_on``,
 ``field_en`` [5], ``inj_mask_a`` [CMP_W], ``inj_mask_b`` [CMP_W], ``armed``,
@@ -819,8 +836,8 @@ Instance names (the bound checkers refer to them): ``u_in_delay``,
 ``u_compare_inv``), ``u_regs``. Top-level nets: ``pri_pack`` (the primary's
 vector before the delay), ``pri_cmp``, ``shd_cmp``, ``pri_cmp_n``,
 ``shd_cmp_n``, ``inj_mask_a``, ``inj_mask_b``, ``compare_on``, ``field_en``,
-``result_a_fields``, ``result_a_any``, ``result_b_fields_n``,
-``result_b_any_n``, ``armed``.
+``result_a_fields``, ``result_a_any``, ``result_a_real``, ``real_fields_b``,
+``result_b_fields_n``, ``result_b_any_n``, ``result_b_real_n``, ``armed``.
 
 Bound checkers
 ==============
@@ -840,7 +857,7 @@ In ``rtl/kite_lockstep/sva/``, bound into the units and the top, on under
   ``INJ_ERR``, or a comparator fault (real, or injected with ``INJ_ERR``);
 * the units agree: the two registered results disagree only in the cycle after
   a self-test applied to one unit only; each unit's result is its gated
-  ``De | Ie`` of the cycle before (unit B's inverted);
+  ``De | Ie`` and ``De`` of the cycle before (unit B's inverted);
 * a disagreement with ``rst`` low sets ``STATUS.CMP_FAULT`` at the next edge;
   ``STATUS.CMP_FAULT`` holds until a clearing write or ``rst``;
 * the two-rail pair: complementary exactly when ``STATUS.ERROR`` is clear,
