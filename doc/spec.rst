@@ -819,14 +819,16 @@ Fault event, 39 bits (``fev_*``):
      - valid
 
 All fields of a fault event are zero while it is not valid. Three fault
-events can occur in one cycle: ``fev_a``, built in the top level from a
-transaction record with a non-zero code; ``fev_w``, a watchpoint hit on that
-same record (code WATCH, with the record's owner, address and requested
-enables); and ``fev_b``, from a refused bring-up request. They are taken in
-that order: ``fev_a``, ``fev_w``, ``fev_b``. A record that carries a check (or
-TIMEOUT) code and also hits a watchpoint therefore gives two events in one
-cycle, the check code first: the first-fault record names the check code if
-it is reported, both sticky bits set, and the fault count adds both.
+events can occur in one cycle: ``fev_w``, a watchpoint hit on the *previous*
+cycle's transaction record (code WATCH, with that record's owner, address and
+requested enables; registered, see Watchpoints); ``fev_a``, built in the top
+level from this cycle's transaction record with a non-zero code; and
+``fev_b``, from a refused bring-up request. They are taken in record order:
+``fev_w``, then ``fev_a``, then ``fev_b``. A record that carries a check (or
+TIMEOUT) code and also hits a watchpoint therefore gives two events in two
+consecutive cycles, the check code first (``fev_a`` in the record's cycle,
+``fev_w`` in the next): the first-fault record names the check code if it is
+reported, both sticky bits set, and the fault count adds both.
 
 Watchpoints
 ===========
@@ -868,14 +870,23 @@ Watchpoint *n* hits a record (``rec_valid``) when all of these hold:
      - ``DMASK`` is zero, or the record is a write (requested enables not zero)
        and ``(rec_wdata ^ DATA) & DMASK`` is zero
 
-The watch is evaluated combinationally from the record in the record's own
-cycle, off the core path: the record feeds only flops (fault logger, trace,
-``WATCH_STATUS``), never a port. So a reported hit freezes the trace in the
-record's cycle, and (post-trigger count 0) the frozen trace holds the hit record
-as its newest entry, exactly as for a record with a check code. Two watchpoints
-hitting one record give one WATCH event; ``WATCH_STATUS`` [*n*] records which
-watchpoint hit (sticky, set on every hit whatever the mask, write one to
-clear). A watch register write takes effect from the next cycle.
+The watch compares the record in the record's own cycle, off the core path,
+and registers the result: the hit flags and the hit record's owner, address
+and requested enables are flops, and the WATCH event ``fev_w`` is valid in the
+cycle *after* the record (cycle *t+1* for a record of cycle *t*), with the
+watch registers as they stand in cycle *t* (compare) and ``FAULT_MASK`` as it
+stands in *t+1* (reporting). The compare thus ends in flops and lengthens no
+path of the trace or the fault logger. What the frozen trace then holds: the
+hit record is stored in its own cycle if it passes the capture filter (a hit
+does not make it pass); the trigger acts at the edge ending *t+1*, after that
+cycle's record, if any, is stored under the filter; so with post-trigger count
+0 the frozen trace ends with the hit record followed by at most one more record
+(the one completed in *t+1*). With post-trigger count *N* the *N* records
+stored after the trigger edge follow. Two watchpoints hitting one record give
+one WATCH event; ``WATCH_STATUS`` [*n*] records which watchpoint hit (sticky,
+set at the edge ending *t+1* whatever the mask, write one to clear; a clear in
+*t+1* and the hit together leave the bit set). A watch register write takes
+effect from the next cycle. A reset clears a pending hit.
 
 Field positions, codes and register offsets are named once, as localparams, in
 ``rtl/kg_defs.vh``, which every module includes inside its body.
@@ -916,8 +927,8 @@ filter when:
      - its requested enables are not zero
    * - 2
      - faults
-     - its code field is not NONE, or it hits a watchpoint (the fault mask is
-       not consulted)
+     - its code field is not NONE (the fault mask is not consulted; a watch
+       hit is known only in the next cycle and does not make a record pass)
    * - 3
      - owner
      - its owner bit equals ``TRACE_CFG`` [2] (0 core, 1 bring-up)
@@ -926,9 +937,9 @@ The filter decides only what is stored: every record still reaches the fault
 logger, the watchpoints, ``MAX_WAIT`` and the event counters.
 
 **Trigger.** A record is a *trigger* when its code is enabled in the fault
-mask (``fev_a`` reported) or it hits a watchpoint with bit 6 enabled
-(``fev_w`` reported); a reported ``fev_b`` is a trigger too. Only the armed
-state takes triggers.
+mask (``fev_a`` reported); a reported ``fev_w`` (a watch hit on the previous
+cycle's record, bit 6 enabled) and a reported ``fev_b`` are triggers too, with
+no record of their own in the cycle. Only the armed state takes triggers.
 
 **Post-trigger count** *N* (``TRACE_CFG`` [``8+TIW-1``:8], 0 .. TRACE_DEPTH-1,
 reset 0). *N* is taken from ``TRACE_CFG`` at the trigger edge; a later write of
@@ -940,11 +951,11 @@ At the edge ending cycle *t*, in this order:
    record of cycle *t* is discarded with the old content;
 2. otherwise, in the armed state, a record of cycle *t* is stored as the newest
    entry (pointer +1, count +1 up to TRACE_DEPTH, oldest entry overwritten when
-   full) if it passes the filter *or is itself the trigger*: the triggering
-   record is always stored, even when the filter would drop it. If cycle *t*
-   has a trigger (the record, or a reported ``fev_b``, after the cycle's record
-   is stored if it passes), the trace freezes when *N* = 0 and otherwise enters
-   the post-trigger state with *N* records left;
+   full) if it passes the filter *or is itself the trigger*: a record whose own
+   code triggers is always stored, even when the filter would drop it. If cycle
+   *t* has a trigger (the record, a reported ``fev_w`` or a reported ``fev_b``;
+   the cycle's record is stored first if it passes), the trace freezes when
+   *N* = 0 and otherwise enters the post-trigger state with *N* records left;
 3. otherwise, in the post-trigger state, a record that passes the filter is
    stored; when it is the last of the *N*, the trace freezes. Faults in this
    state do not trigger again (they are still logged);
@@ -968,7 +979,7 @@ stands in that cycle (a mask write takes effect from the next cycle, for the
 logger and the trace alike).
 Masking stops reporting and freezing, never blocking or the response. At the
 edge ending cycle *t*, writes of cycle *t* act first, then the cycle's reported
-events (``fev_a``, then ``fev_w``, then ``fev_b``):
+events (``fev_w``, then ``fev_a``, then ``fev_b``):
 
 * *first fault*: if ``fault`` is clear (after this cycle's clear), the first
   reported event is recorded: code, owner, address, enables, and the full
@@ -1275,7 +1286,7 @@ classifier, at accept), ``dbg_done``, ``dbg_rdata_valid``, ``dbg_rdata`` [32],
 ``reg_offset`` [8], ``reg_wdata`` [32], ``fev_a`` [39], ``fev_w`` [39],
 ``fev_b`` [39], ``rec_valid``, ``rec_wait`` [9], ``protect_armed``,
 ``cycle_count`` [32], ``trace_frozen``, ``trace_triggered``, ``trace_count``
-[TCW], ``trace_rd_data`` [32], ``watch_hit`` [2], ``timeout_limit`` [9],
+[TCW], ``trace_rd_data`` [32], ``watch_hit`` [2] (registered, from ``kg_watch``), ``timeout_limit`` [9],
 ``event_count`` [160]; outputs ``reg_rdata`` [32] and ``reg_decode_err``
 (combinational, for the access of this cycle), ``fault``, ``fault_code`` [3],
 ``fault_mask`` [8], ``trace_rearm``, ``trace_freeze`` (one-cycle strobes,
@@ -1293,10 +1304,11 @@ outputs ``frozen``, ``triggered`` (post-trigger state), ``count`` [TCW],
 ``rd_data`` [32] (entry ``rd_index``, oldest first, word ``rd_word``; zero for
 an index not below the count or word 3).
 
-``kg_watch`` (``ADDR_W``), combinational: inputs ``rec_valid``, ``rec_data``
-[96], ``watch_ctrl``, ``watch_addr``, ``watch_amask``, ``watch_data``,
-``watch_dmask``; outputs ``watch_hit`` [2] (per watchpoint, this cycle's
-record) and ``fev_w`` [39] (zero unless a hit).
+``kg_watch`` (``ADDR_W``): inputs ``rec_valid``, ``rec_data`` [96],
+``watch_ctrl``, ``watch_addr``, ``watch_amask``, ``watch_data``,
+``watch_dmask``; outputs, registered, ``watch_hit`` [2] (per watchpoint, a hit
+on the previous cycle's record) and ``fev_w`` [39] (zero unless a hit flag is
+set). The hit flags reset; the hit record's fields are data.
 
 ``kg_counters``: inputs ``event_inc`` [5], ``event_clear`` [5]; output
 ``event_count`` [160], registered.
@@ -1353,10 +1365,10 @@ required 6 ns before it, so the combinational core path has 8 ns; every
 register-to-register path has the full period. All storage is flops, nothing
 maps to a memory macro, and the block is expected well under 15,000 cells.
 Release 1.0's features take about 3,300 flops (the trace array 3,072 of them);
-release 1.1's registers add about 500 by their widths (windows 52, watchpoints
-258, event counters 160, timeout limit, trace configuration and post-trigger
-state, watch status, held permit and the code-6 status and mask bits 28), so
-about 3,800 to 3,900 in all.
+release 1.1's registers add about 530 by their widths (windows 52, watchpoints
+258 and their registered hit 37, event counters 160, timeout limit, trace
+configuration and post-trigger state, watch status, held permit and the code-6
+status and mask bits 28), so about 3,800 to 3,950 in all.
 
 In a system the guard sits in series with other logic on the core path (an
 address decode, a scrubber's write mux), and the whole stack must fit the same
@@ -1380,7 +1392,8 @@ structure:
 * **The code stays off the path.** The priority-encoded check code feeds only
   the transaction record, the fault logger and the trace (all ending in flops);
   the watchpoints, the trace filter and the event counters likewise take the
-  record and end in flops.
+  record and end in flops; the watch compare is registered before it acts,
+  so it adds no depth to the trace's store enable or the fault logger.
 
 Target: ``s_core_*`` to ``m_mem_we`` at most 5.5 ns at the slow corner in the
 floorplan timing (the stock flow through floorplan on ``flow/config.mk``, then
@@ -1428,7 +1441,7 @@ Targets and the make targets that measure them
        slack, core path within 8 ns
      - ``make pnr``
    * - size
-     - about 3,300 flops for release 1.0's features plus about 500 for release
+     - about 3,300 flops for release 1.0's features plus about 530 for release
        1.1's; well under 15,000 cells
      - ``make pnr``
    * - core path ``s_core_*`` to ``m_mem_we``, floorplan, slow corner
