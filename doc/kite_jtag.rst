@@ -1252,7 +1252,7 @@ flop to the first ``kj_sync2_noreset`` flop is a ``tck``-to-``clk`` path
 bounded at 10 ns, which the latency table counts. ``core_rst_req`` and
 ``busy`` leave from flops with the output budget.
 
-All state is in flops, about 345 (the 68-bit shift register, the 5-bit IR, the
+All state is in flops, about 330 (the 68-bit shift register, the 5-bit IR, the
 holder with its 66-bit payload and 32-bit response, the master's 68 bits of
 request and 35 of response, ``busy``, the core-reset request with its two
 synchronizer flops, and two flops per ``sys_status`` bit). No RAM.
@@ -1389,9 +1389,11 @@ Tests (C++ harness, ``make test-kite_jtag``):
      - ``sys_status`` changed at random times, asynchronously: SYSCTL and
        STATUS captures equal the model's synchronizer (edge *k* + 2 rule);
        block builds at ``SYS_STATUS_W`` 1 and 8 besides the default 4
-   * - ``busy`` on every edge
-     - the model's registered ``busy`` compared with the port on every
-       ``clk`` edge in every test (no new test)
+   * - ``busy`` and ``core_rst_req`` on every edge
+     - the model's registered ``busy`` and its ``core_rst_req`` (the request
+       through two ``clk`` flops that ``rst`` does not touch) compared with
+       the ports on every ``clk`` edge in every test, with ``sys_status``
+       driven by every block test
    * - ``guard_gcd_core_reset``
      - with the guard: the harness wires the core's reset to ``rst`` or
        ``core_rst_req`` and no longer holds the core itself; the host sets
