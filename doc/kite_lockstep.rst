@@ -427,8 +427,8 @@ Cross-check
 
 In every cycle ``u_regs`` compares the two registered results: the units
 *disagree* when any bit of ``result_a_fields``, ``result_a_any`` or
-``result_a_real`` equals its active-low twin in unit B. A disagreement in a cycle with ``rst`` low is a
-*comparator fault* event: it sets ``STATUS.CMP_FAULT`` at the edge ending that
+``result_a_real`` equals its active-low twin in unit B. A disagreement in a
+cycle with ``rst`` low is a *comparator fault* event: it sets ``STATUS.CMP_FAULT`` at the edge ending that
 cycle, and ``STATUS.ERROR`` too unless it is an injected one (below) while
 ``CTRL.INJ_ERR`` is clear. A disagreement of the results of compared cycle *t*
 is seen in cycle *t* + 1, so ``STATUS.CMP_FAULT`` and the error outputs show it
@@ -447,13 +447,12 @@ flags a real difference alone, or a result flop disagrees with its twin). The
 real fields are registered apart from ``De | Ie`` because a fault in a unit's
 real path alone would otherwise be hidden by its test path, which gives the
 same fields while no self-test is pending. ``STATUS.ERROR`` takes its real
-events from unit A and the pair from unit B, so a fault in either chain leaves
-the other's error output working; the two then disagree, which the system sees
-as an equal pair before ``STATUS.ERROR`` rises, or as ``STATUS.ERROR`` with a
-complementary pair. What
-it does not: the delay lines, the warm-up counter and ``CTRL`` feed both units
-and are single; a stuck enable or ``compare_on`` shows as a failed self-test,
-not as a comparator fault.
+events from unit A and the pair from unit B, so a fault in either unit's event
+path leaves the other error output working in the cycle of the event, and the
+comparator fault that follows a cycle later sets both. What it does not cover:
+the delay lines, the warm-up counter and ``CTRL`` feed both units and are
+single; a stuck enable or ``compare_on`` shows as a failed self-test, not as a
+comparator fault.
 
 Synthesis keeps both units: ``kl_unit_a`` and ``kl_unit_b`` carry the
 ``keep_hierarchy`` attribute, and the flow settings synthesize hierarchically
@@ -918,8 +917,8 @@ about 220 for the units, registers, record and pair: under 600 flops.
 Synthesis (``flow/kite_lockstep``): hierarchical, with ``kl_unit_a`` and
 ``kl_unit_b`` kept and every other module flattened, so the netlist has the
 two unit hierarchies ``u_unit_a`` and ``u_unit_b``. ``make synth-kite_lockstep``
-prints each kept hierarchy's cells and flops from the synthesis report and
-fails if either is missing, empty or without flops.
+prints each kept hierarchy's cells and flops, counted in the floorplan
+database, and fails if either is missing, empty or without flops.
 
 Targets and the make targets that measure them
 ==============================================
