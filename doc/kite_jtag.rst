@@ -717,9 +717,10 @@ means to release it.
 Power-up. The ``clk`` flops start unknown and show the ``tck`` side's request
 from the second ``clk`` edge on; the ``tck`` side's request is defined from
 the first TAP reset. IEEE 1149.1 asks for a TAP reset at power-up, and this
-block needs one: ``trst_n`` must be low at power-up, for at least two ``clk``
-cycles while ``rst`` is high (for example TRST* driven low by the power-on
-reset as well as by the probe). A board that ties TRST* high and has no probe
+block needs one: ``trst_n`` must be low at power-up, asserted at least two
+``clk`` cycles before ``rst`` is released (for example TRST* driven low by the
+power-on reset as well as by the probe), so that ``core_rst_req`` is known
+when the system leaves reset. A board that ties TRST* high and has no probe
 attached would leave the request unknown, possibly holding the core for ever;
 five TCKs with TMS high reach Test-Logic-Reset too, but no TCK runs without a
 probe. A system whose core reset is "``rst`` or ``core_rst_req``" is held by
