@@ -933,8 +933,19 @@ filter when:
      - owner
      - its owner bit equals ``TRACE_CFG`` [2] (0 core, 1 bring-up)
 
-The filter decides only what is stored: every record still reaches the fault
+The filter decides only what is kept: every record still reaches the fault
 logger, the watchpoints, ``MAX_WAIT`` and the event counters.
+
+**Where a record lands.** Every record of an unfrozen trace is written into
+the slot after the newest entry, kept or not, so that the store's write enable
+never waits for a check code or the filter (Timing and implementation); a
+dropped record is not counted and the next record overwrites it. So that a
+dropped record never lands on a kept entry, with a filter mode other than 0
+the trace keeps at most TRACE_DEPTH-1 entries: a kept record at that count
+discards the oldest entry, and a trace that holds TRACE_DEPTH entries (filled
+in mode 0) falls to TRACE_DEPTH-1 at its next record, kept or dropped (the
+oldest entry is lost). In mode 0 every record is kept and the trace holds up
+to TRACE_DEPTH entries, as in release 1.0.
 
 **Trigger.** A record is a *trigger* when its code is enabled in the fault
 mask (``fev_a`` reported); a reported ``fev_w`` (a watch hit on the previous
@@ -962,7 +973,11 @@ At the edge ending cycle *t*, in this order:
 4. a freeze-now write (``TRACE_CTRL`` bit 1) freezes the trace, from the armed
    or the post-trigger state.
 
-With *N* = 0 this is release 1.0's behaviour: a trace frozen by a memory-port
+With a filter (mode 1 to 3) and *N* = TRACE_DEPTH-1 the last post-trigger
+record evicts the triggering entry (the trace keeps TRACE_DEPTH-1 entries
+there); *N* up to TRACE_DEPTH-2 keeps it.
+
+With *N* = 0 and filter mode 0 this is release 1.0's behaviour: a trace frozen by a memory-port
 fault holds that transaction as its newest entry; one frozen by a refused
 bring-up request holds the memory-port transactions up to and including that
 cycle, and the fault record holds the refused request. With *N* > 0 the
@@ -1394,6 +1409,11 @@ structure:
   the watchpoints, the trace filter and the event counters likewise take the
   record and end in flops; the watch compare is registered before it acts,
   so it adds no depth to the trace's store enable or the fault logger.
+* **Wide enables stay early.** The trace array's write enable (96 flops per
+  entry) is the record's valid and the registered trace state only; the
+  filter and the trigger act on the pointer and the count alone (see Trace).
+  Each event counter takes its event as the adder's low operand bit, not as a
+  32-bit select.
 
 Target: ``s_core_*`` to ``m_mem_we`` at most 5.5 ns at the slow corner in the
 floorplan timing (the stock flow through floorplan on ``flow/config.mk``, then
