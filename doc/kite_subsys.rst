@@ -58,7 +58,9 @@ unit                role
                     interrupt controller with the core's interrupt flop, the bus-error
                     record and the system status word (APB slot 3)
 ``kss_reset``       the core's reset flop
-``kite_subsys``     parameters and their checks, the five blocks, the four units
+``kss_mon_pipe``    one register stage between the core port (and the masked interrupt
+                    lines) and kite_irqmon
+``kite_subsys``     parameters and their checks, the five blocks, the five units
 ==================  =================================================================
 
 One clock ``clk`` (50 MHz) and the loader's ``tck``. One synchronous,
@@ -184,14 +186,18 @@ byte address                target                             decode (word addr
 0x2001_4000 .. 0x2001_4FFF  APB slot 4: ``m_apb_*``, external  [13:10] = 4
 0x2001_5000 .. 0x2001_FFFF  APB slots 5 .. 15: unmapped        [13:10] = 5 .. 15
                             (bus error)
-everything else             ``m_sys_*`` (UART, GPIO, counter,
-                            external memory of the system)
+everything else             ``m_sys_*`` (UART, GPIO, counter
+                            and the rest of the system)
 ==========================  =================================  ==============================
 
 The two interrupt-controller words are where the Plasma memory map puts them
 (*Integration of the Plasma soft-core with the OPB bus*, section 2.5.2, Table 1);
 the other Plasma peripherals of that table (UART 0x2000_0000, GPIO, counter) go
-out on ``m_sys_*``. Inside an APB slot, ``PADDR`` is byte address bits 11..0
+out on ``m_sys_*``. The Plasma external-memory window of that table
+(0x1000_0000) lies inside the guard's RAM window (top three bits 000), so there
+it is an alias of the RAM, flagged and read by the guard as its specification
+says; a system with external memory places it on ``m_sys_*`` at
+0x4000_0000 or above, for example. Inside an APB slot, ``PADDR`` is byte address bits 11..0
 (bits 1..0 zero).
 
 Address decode (``kss_decode``)
@@ -435,9 +441,9 @@ offset  register          kind  fields (reset value)
 0x020   IRQ_STATUS        ro    [N-1:0] the sources' levels this cycle; also at byte
                                 0x2000_0020
 0x024   IRQ_PENDING       ro    IRQ_STATUS & IRQ_MASK
-0x030   BUSERR_STATUS     w1c   [0] ERROR, sticky (0); [1] WRITE, [3:2] KIND of the first
-                                error since ERROR was clear (0)
-0x034   BUSERR_ADDR       ro    byte address of that first error (0)
+0x030   BUSERR_STATUS     w1c   [0] ERROR, sticky (0); [1] WRITE, [3:2] KIND of the
+                                recorded error (0)
+0x034   BUSERR_ADDR       ro    byte address of the recorded error (0)
 0x040   SYS_STATUS        ro    [0] core in reset (``core_rst``), [1] ``init_done``, [2]
                                 guard ``fault``, [3] ``trace_frozen``, [4] lockstep error,
                                 [5] the loader's core-reset request
@@ -479,8 +485,9 @@ the status rising (with the mask set) to the vector fetch.
 Bus-error record: at the edge that ends the bridge's error completion, if
 ERROR is clear, ERROR sets and WRITE, KIND and BUSERR_ADDR take the access's
 direction, kind and byte address; if ERROR is set they keep the first error. A
-write of one to bit 0 clears ERROR (and cannot coincide with an error event:
-both are bridge completions). The interrupt (bit 5) follows ERROR.
+write of one to bit 0 clears ERROR only (and cannot coincide with an error
+event: both are bridge completions); WRITE, KIND and BUSERR_ADDR keep the
+record until the next error replaces it. The interrupt (bit 5) follows ERROR.
 
 Interrupt latency from a source, all flops: a source level that rises in cycle
 *t* (its block's flop) is in IRQ_STATUS in *t* and raises ``core_irq`` in
@@ -554,7 +561,16 @@ Loader, monitor, guard connections
   the core in reset); ``busy`` is not used.
 * kite_irqmon observes ``s_core_req``, ``s_core_addr_next``,
   ``s_core_we_next`` and the guard's ``s_core_grant``, and the lines of section
-  "Registers and interrupt controller".
+  "Registers and interrupt controller", all through one register stage
+  (``kss_mon_pipe``): the monitor sees cycle *t* of the core port and of the
+  lines in cycle *t+1*. ``s_core_grant`` settles late in the cycle (it crosses
+  the guard, the decode and a target), too late for the monitor's statistics
+  in the same cycle; one stage on every observed signal keeps their relative
+  timing, so every latency and service time (a difference of two cycle
+  numbers) is as without the stage, and only the alarm, the records' cycle
+  stamps and the monitor's interrupt (IRQ_STATUS bit 4) come one cycle later.
+  The stage's control flops (request, grant, lines) reset to zero; address and
+  enables are data.
 * The guard's memory port goes to the decode; ``fault``, ``fault_code``,
   ``trace_frozen`` are outputs and interrupt and status sources.
 

@@ -24,13 +24,14 @@ localparam integer KSS_APB_OFFSET_W = 10;
 localparam [29:0] KSS_PLASMA_IRQ_MASK_WORD = 30'h0800_0004;
 localparam [29:0] KSS_PLASMA_IRQ_STATUS_WORD = 30'h0800_0008;
 
-// APB slots.
-localparam [3:0] KSS_SLOT_SCRUB = 4'd0;
-localparam [3:0] KSS_SLOT_LOCKSTEP = 4'd1;
-localparam [3:0] KSS_SLOT_IRQMON = 4'd2;
-localparam [3:0] KSS_SLOT_REGS = 4'd3;
-localparam [3:0] KSS_SLOT_EXT = 4'd4;
-localparam [3:0] KSS_SLOT_LAST = 4'd4;
+// APB slots: numbers in the address and bit positions of the bridge's slot selects.
+localparam integer KSS_SLOT_SCRUB = 0;
+localparam integer KSS_SLOT_LOCKSTEP = 1;
+localparam integer KSS_SLOT_IRQMON = 2;
+localparam integer KSS_SLOT_REGS = 3;
+localparam integer KSS_SLOT_EXT = 4;
+localparam [3:0] KSS_SLOT_REGS_NUM = 4'd3;
+localparam [3:0] KSS_SLOT_LAST_NUM = 4'd4;
 localparam integer KSS_APB_PADDR_W = 12;
 
 // Subsystem register byte offsets (slot 3); the Plasma words map to the same offsets.
@@ -85,11 +86,13 @@ localparam integer KSS_SYS_RST_REQ_BIT = 5;
 // guard trace_frozen, lockstep error.
 localparam integer KSS_JTAG_STATUS_W = 4;
 
-// APB bridge states.
+// APB bridge states; the SETUP phase is the IDLE cycle that takes a request.
 localparam [1:0] KSS_BR_IDLE = 2'd0;
-localparam [1:0] KSS_BR_SETUP = 2'd1;
-localparam [1:0] KSS_BR_ACCESS = 2'd2;
-localparam [1:0] KSS_BR_ERROR = 2'd3;
+localparam [1:0] KSS_BR_ACCESS = 2'd1;
+localparam [1:0] KSS_BR_ERROR = 2'd2;
+localparam integer KSS_APB_SLOTS = 5;
+localparam [11:0] KSS_PLASMA_MASK_OFFSET = 12'h010;
+localparam [11:0] KSS_PLASMA_STATUS_OFFSET = 12'h020;
 
 // Lockstep input bundle of the subsystem: kite_lockstep's layout, IN_W 35.
 localparam integer KSS_LS_IN_W = 35;
