@@ -250,6 +250,130 @@ other tests, the random ones above all, usually hit it too.
    * - ``cp_idle_after_reset``
      - idle in the first cycle after reset
      - ``idle_after_reset``
+   * - ``cp_win_core_blocked``
+     - a legal core write into an enabled write-protect window went out as a read, recorded
+       PROTECTED
+     - ``win_bounds``
+   * - ``cp_win_dbg_blocked``
+     - a bring-up write into an enabled window was refused with BLOCKED and a PROTECTED event
+     - ``win_bounds``
+   * - ``cp_win_enabled_while_paused``
+     - a window was enabled while a core write to it was paused; the write kept its first
+       cycle's result
+     - ``win_enabled_while_paused``
+   * - ``cp_win_locked_write``
+     - a register write to a locked window was ignored
+     - ``win_lock``
+   * - ``cp_watch_hit_reported``
+     - a watchpoint hit reported as a WATCH fault (``FAULT_MASK`` bit 6 set)
+     - ``watch_report_core``
+   * - ``cp_watch_hit_masked``
+     - a watchpoint hit with ``FAULT_MASK`` bit 6 clear: status only
+     - ``watch_kinds``
+   * - ``cp_watch_with_code``
+     - a watchpoint hit on a record with a check code: two fault events in one cycle
+     - ``watch_report_core``
+   * - ``cp_trace_filter_drop``
+     - a record not stored because the capture filter dropped it
+     - ``trace_filter_modes``
+   * - ``cp_trace_post_trigger``
+     - the trace entered the post-trigger phase (*N* above zero)
+     - ``trace_post_1``
+   * - ``cp_trace_post_freeze``
+     - the trace froze from the post-trigger phase
+     - ``trace_post_control``
+   * - ``cp_trace_trigger_filtered``
+     - a trigger the filter would drop was stored
+     - ``trace_filter_modes``
+   * - ``cp_timeout_programmed``
+     - an abort at a programmed limit other than TIMEOUT
+     - ``timeout_programmed``
+   * - ``cp_timeout_changed_while_waiting``
+     - the timeout limit changed while a memory-port request waited
+     - ``timeout_change_waiting``
+   * - ``cp_timeout_write_ignored``
+     - a ``TIMEOUT_LIMIT`` write outside 2 .. TIMEOUT was ignored
+     - ``timeout_illegal_writes``
+   * - ``cp_counter_clear_with_event``
+     - an event counter cleared in a cycle with its event (count 1 after the edge)
+     - ``counters_random``
+   * - ``cp_counter_core_grant``
+     - ``CNT_CORE_GRANT`` incremented
+     - ``counters_random``
+   * - ``cp_counter_core_pause``
+     - ``CNT_CORE_PAUSE`` incremented
+     - ``counters_random``
+   * - ``cp_counter_dbg_access``
+     - ``CNT_DBG_ACCESS`` incremented
+     - ``counters_random``
+   * - ``cp_counter_abort``
+     - ``CNT_ABORT`` incremented
+     - ``counters_random``
+   * - ``cp_counter_blocked``
+     - ``CNT_BLOCKED`` incremented
+     - ``counters_random``
+
+Release 1.1 at the top level
+============================
+
+Each test below runs with the model compared in every cycle; its own expected values come
+from the harness, which follows the specification's rules from what it sees at the ports and
+from the register writes it issues (window bounds and lock, the timeout limit, the watch
+settings, the trace filter and post-trigger count).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - test
+     - what it checks
+     - builds
+   * - ``win_bounds``
+     - core and bring-up writes at base - 1, base, limit - 1 and limit of two overlapping
+       windows, an empty window, the top word; reads unaffected; RAM content and first fault
+     - default, small
+   * - ``win_lock``
+     - the locking write performed in full, later writes ignored, reset clears the lock
+     - default
+   * - ``win_enabled_while_paused``, ``win_disabled_while_paused``
+     - a window change while a core write is paused: the write keeps its first cycle's result
+     - default
+   * - ``win_protect_top``
+     - windows with ``PROTECT_TOP``, before and after arming
+     - ``PROTECT_TOP``, small
+   * - ``random_core``, ``random_core_protect``, ``random_small``
+     - random window settings (moves, enables, locks) mixed into the random traffic; blocked
+       core writes and refused bring-up writes by a window alone counted as figures
+     - all three
+   * - ``watch_kinds``
+     - each kind and owner on each watchpoint, address mask, data value and mask, disabled;
+       ``WATCH_STATUS`` against the harness's hit table; hits masked at reset
+     - default, small
+   * - ``watch_report_core``, ``watch_report_dbg``
+     - a reported hit: WATCH fault, trace frozen with the hit as newest entry; both watchpoints
+       on one record give one event; a hit on a record with a check code gives two
+     - default
+   * - ``trace_filter_modes``
+     - each filter mode against the harness's trace; a trigger the filter would drop
+     - default, small
+   * - ``trace_post_0``, ``trace_post_1``, ``trace_post_depth_m1``
+     - *N* = 0, 1 and TRACE_DEPTH - 1 with three filters; faults during the count logged, never
+       a new trigger
+     - default, small
+   * - ``trace_post_control``
+     - freeze-now and re-arm in the post-trigger phase, a new phase after the re-arm
+     - default, small
+   * - ``timeout_programmed``
+     - every abort of either owner at its programmed limit over random legal values (figure)
+     - default, small
+   * - ``timeout_illegal_writes``, ``timeout_change_waiting``
+     - writes outside 2 .. TIMEOUT ignored; the limit lowered below and above the count and
+       raised while a request waits, abort cycle from the rule
+     - default, small
+   * - ``counters_random``
+     - all five counters read and cleared at random under random traffic, each read against
+       the harness's own count of the events
+     - default, small
 
 Not covered at the top level
 ============================
@@ -263,6 +387,9 @@ above names them (see the known-issues list):
   test can observe it);
 * the watchdog's hold at TIMEOUT (the abort drops the request first); the watchdog unit test
   reaches it, the top-level tests do not.
+* the saturation of the 32-bit event counters: at most one event per cycle needs 2\ :sup:`32`
+  cycles, beyond the simulation time of ``make test``; the specification leaves it to the unit
+  test of ``kg_counters``.
 
 The first two are terms inside continuous-assignment expressions, finer than any Verilator line
 or branch point: the line and branch figures say nothing about them. The expression figure

@@ -1,4 +1,4 @@
-// Cycle-accurate reference model of kite_guard, written from the kite-guard specification.
+// Cycle-accurate reference model of kite_guard, release 1.1, from the kite-guard specification.
 // comb() evaluates every unit's combinational logic from the registered state and this
 // cycle's inputs; eval() returns its outputs and step() applies the edge that ends the cycle.
 #include "kg_model.h"
@@ -18,6 +18,7 @@ constexpr uint8_t kFaultIllegalBe = 2;
 constexpr uint8_t kFaultAlias = 3;
 constexpr uint8_t kFaultProtected = 4;
 constexpr uint8_t kFaultTimeout = 5;
+constexpr uint8_t kFaultWatch = 6;
 
 constexpr uint8_t kRespOkay = 0;
 constexpr uint8_t kRespDecode = 1;
@@ -40,11 +41,38 @@ constexpr uint8_t kRegMaxWait = 0x09;
 constexpr uint8_t kRegFaultMask = 0x0A;
 constexpr uint8_t kRegTraceCtrl = 0x0B;
 constexpr uint8_t kRegCycle = 0x0C;
+constexpr uint8_t kRegConfig2 = 0x0D;
+constexpr uint8_t kRegTimeoutLimit = 0x0E;
+constexpr uint8_t kRegTraceCfg = 0x0F;
+constexpr uint8_t kRegWinBase = 0x10;      // WINn_CTRL, WINn_BASE, WINn_LIMIT at 0x10 + 3n
+constexpr uint8_t kRegWatchBase = 0x16;    // WATCHn_CTRL, ADDR, AMASK, DATA, DMASK at 0x16 + 5n
+constexpr uint8_t kRegWatchStatus = 0x20;
+constexpr uint8_t kRegCountBase = 0x21;    // CNT_CORE_GRANT .. CNT_BLOCKED
+constexpr uint8_t kRegLastMapped = 0x25;
 constexpr uint8_t kRegTraceBase = 0x80;
 
-constexpr uint32_t kIdValue = 0x4B470100u;  // "KG", version 1.0
+constexpr uint32_t kIdValue = 0x4B470101u;  // "KG", version 1.1
+constexpr uint32_t kConfig2Value = 0x00050202u;  // 2 windows, 2 watchpoints, 5 counters
 constexpr uint8_t kFaultMaskReset = 0x3E;
-constexpr uint8_t kFaultMaskBits = 0x3E;  // FAULT_MASK and sticky status use bits 5:1
+constexpr uint8_t kFaultMaskBits = 0x7E;  // FAULT_MASK and sticky status use bits 6:1
+constexpr int kWindows = 2;
+constexpr int kWatchpoints = 2;
+constexpr int kCounters = 5;
+enum Counter { kCntCoreGrant, kCntCorePause, kCntDbgAccess, kCntAbort, kCntBlocked };
+constexpr uint32_t kWinCtrlEnable = 1u << 0;
+constexpr uint32_t kWinCtrlLock = 1u << 1;
+constexpr uint32_t kWatchEnable = 1u << 0;
+constexpr uint32_t kWatchReads = 1u << 1;
+constexpr uint32_t kWatchWrites = 1u << 2;
+constexpr uint32_t kWatchCore = 1u << 3;
+constexpr uint32_t kWatchDbg = 1u << 4;
+constexpr uint32_t kWatchCtrlBits = 0x1F;
+constexpr uint32_t kCounterMax = 0xFFFFFFFFu;
+// Trace capture filter modes (TRACE_CFG [1:0]).
+constexpr uint32_t kFilterAll = 0;
+constexpr uint32_t kFilterWrites = 1;
+constexpr uint32_t kFilterFaults = 2;
+constexpr uint32_t kFilterOwner = 3;
 constexpr uint32_t kTraceCtrlRearm = 1u << 0;
 constexpr uint32_t kTraceCtrlFreeze = 1u << 1;
 constexpr uint32_t kFaultCountMax = 65535;
@@ -62,6 +90,9 @@ bool enables_legal(uint8_t we) {
 
 // Bring-up slot kinds (Bring-up request decision table).
 enum class SlotKind : uint8_t { Local, Register, Memory };
+
+// Trace states (Trace): armed, post-trigger, frozen.
+enum class TraceState : uint8_t { Armed, PostTrigger, Frozen };
 
 struct FaultEvent {
     bool valid = false;
@@ -96,6 +127,23 @@ struct Classify {
     uint8_t we_safe = 0;
 };
 
+// Write-protect window registers (Write-protect windows).
+struct Window {
+    bool enable = false;
+    bool lock = false;
+    uint32_t base = 0;
+    uint32_t limit = 0;
+};
+
+// Watchpoint registers (Watchpoints).
+struct Watchpoint {
+    uint32_t ctrl = 0;
+    uint32_t addr = 0;
+    uint32_t amask = 0;
+    uint32_t data = 0;
+    uint32_t dmask = 0;
+};
+
 // Everything combinational in one cycle, shared by eval() and step().
 struct Comb {
     // kg_req_check
@@ -117,6 +165,8 @@ struct Comb {
     bool dbg_done = false;
     bool rec_valid = false;
     Record rec;
+    // kg_watch
+    uint8_t watch_hit = 0;
     // kg_dbg_port
     bool accept = false;
     SlotKind accept_kind = SlotKind::Local;
@@ -134,6 +184,7 @@ struct Comb {
     bool trace_rearm = false;
     bool trace_freeze = false;
     FaultEvent fev_a;
+    FaultEvent fev_w;
     FaultEvent fev_b;
 
     KgOutputs out;
@@ -150,14 +201,20 @@ public:
 
 private:
     Classify classify(uint32_t addr, uint8_t we, bool armed) const;
+    uint8_t watch(const Record& rec) const;
+    bool filter_passes(uint32_t trace_cfg, const Record& rec, bool watch_hit) const;
     uint32_t reg_read(uint8_t offset, bool& decode_err) const;
+    void reg_write(uint8_t offset, uint32_t wdata);
     uint32_t trace_read(uint32_t index, uint32_t word) const;
+    void trace_store(const Record& rec);
     void reset();
 
     KgParams params_;
     uint32_t addr_mask_;
     uint32_t ram_words_w_;
     uint32_t count_mask_;
+    uint32_t bound_mask_;     // WINn_BASE and WINn_LIMIT: RAM_WORDS_W + 1 bits
+    uint32_t post_mask_;      // TRACE_CFG post-trigger count: TIW bits
 
     // kg_sync2 and the protection-armed latch
     bool sync_meta_reg_ = false;
@@ -182,8 +239,9 @@ private:
     bool arb_dbg_dphase_abort_reg_ = false;
     bool arb_dbg_dphase_write_reg_ = false;
 
-    // kg_watchdog
+    // kg_watchdog: count and the run-time limit
     uint32_t wd_count_reg_ = 0;
+    uint32_t wd_limit_reg_ = 0;
 
     // kg_dbg_port: one request slot and one response
     bool slot_valid_reg_ = false;
@@ -208,11 +266,19 @@ private:
     uint32_t fault_count_reg_ = 0;
     uint32_t max_wait_reg_ = 0;
     uint8_t fault_mask_reg_ = kFaultMaskReset;
+    uint32_t trace_cfg_reg_ = 0;
+    std::array<Window, kWindows> win_reg_{};
+    std::array<Watchpoint, kWatchpoints> watch_reg_{};
+    uint8_t watch_status_reg_ = 0;
+
+    // kg_counters
+    std::array<uint32_t, kCounters> counter_reg_{};
 
     // kg_trace
     uint32_t trace_ptr_reg_ = 0;
     uint32_t trace_count_reg_ = 0;
-    bool trace_frozen_reg_ = false;
+    TraceState trace_state_reg_ = TraceState::Armed;
+    uint32_t trace_post_left_reg_ = 0;
     std::vector<std::array<uint32_t, 3>> trace_store_;
 };
 
@@ -232,10 +298,15 @@ KgModelImpl::KgModelImpl(const KgParams& params) : params_(params) {
     uint32_t count_w = 0;
     while ((1u << count_w) < uint32_t(params.timeout) + 1u) ++count_w;  // $clog2(TIMEOUT+1)
     count_mask_ = (1u << count_w) - 1u;
+    bound_mask_ = (2u << ram_words_w_) - 1u;
+    uint32_t index_w = 0;
+    while ((1u << index_w) < uint32_t(depth)) ++index_w;  // TIW = $clog2(TRACE_DEPTH)
+    post_mask_ = (1u << index_w) - 1u;
+    wd_limit_reg_ = uint32_t(params.timeout);
     trace_store_.assign(size_t(depth), {0, 0, 0});
 }
 
-// Request checks: kg_req_classify.
+// Request checks: kg_req_classify, with the write-protect windows as registered.
 Classify KgModelImpl::classify(uint32_t addr, uint8_t we, bool armed) const {
     Classify cls;
     const uint32_t aw = uint32_t(params_.addr_w);
@@ -247,16 +318,48 @@ Classify KgModelImpl::classify(uint32_t addr, uint8_t we, bool armed) const {
     cls.in_regs = window == kWindowRegs;
     const bool alias = cls.in_ram && alias_field != 0;
     const bool protected_hit = cls.in_ram && we != 0 && armed && word_index < params_.protect_top;
+    bool window_hit = false;
+    for (const Window& win : win_reg_) {
+        if (cls.in_ram && we != 0 && win.enable && win.base <= word_index && word_index < win.limit)
+            window_hit = true;
+    }
     if (!enables_legal(we))
         cls.code = kFaultIllegalBe;
     else if (alias)
         cls.code = kFaultAlias;
-    else if (protected_hit)
+    else if (protected_hit || window_hit)
         cls.code = kFaultProtected;
     else
         cls.code = kFaultNone;
     cls.we_safe = cls.code == kFaultNone ? we : 0;
     return cls;
+}
+
+// Watchpoints: bit n set when watchpoint n hits the record (hit table).
+uint8_t KgModelImpl::watch(const Record& rec) const {
+    uint8_t hits = 0;
+    const bool is_write = rec.we != 0;
+    for (int n = 0; n < kWatchpoints; ++n) {
+        const Watchpoint& wp = watch_reg_[size_t(n)];
+        const bool enabled = wp.ctrl & kWatchEnable;
+        const bool kind = is_write ? (wp.ctrl & kWatchWrites) != 0 : (wp.ctrl & kWatchReads) != 0;
+        const bool owner = rec.owner_dbg ? (wp.ctrl & kWatchDbg) != 0 : (wp.ctrl & kWatchCore) != 0;
+        const bool addr = ((rec.addr ^ wp.addr) & wp.amask & addr_mask_) == 0;
+        const bool data = wp.dmask == 0 || (is_write && ((rec.wdata ^ wp.data) & wp.dmask) == 0);
+        if (enabled && kind && owner && addr && data) hits |= uint8_t(1u << n);
+    }
+    return hits;
+}
+
+// Trace capture filter, with TRACE_CFG as registered in the record's cycle.
+bool KgModelImpl::filter_passes(uint32_t trace_cfg, const Record& rec, bool watch_hit) const {
+    switch (trace_cfg & 0x3u) {
+        case kFilterAll: return true;
+        case kFilterWrites: return rec.we != 0;
+        case kFilterFaults: return rec.code != kFaultNone || watch_hit;
+        case kFilterOwner: return rec.owner_dbg == (((trace_cfg >> 2) & 1u) != 0);
+        default: return true;
+    }
 }
 
 // Trace read-out: entry index 0 is the oldest; an index not below the count reads zero.
@@ -265,6 +368,13 @@ uint32_t KgModelImpl::trace_read(uint32_t index, uint32_t word) const {
     if (index >= trace_count_reg_ || word > 2) return 0;
     const uint32_t slot = (trace_ptr_reg_ + depth - trace_count_reg_ + index) % depth;
     return trace_store_[slot][word];
+}
+
+void KgModelImpl::trace_store(const Record& rec) {
+    const uint32_t depth = uint32_t(params_.trace_depth);
+    trace_store_[trace_ptr_reg_] = rec.words();
+    trace_ptr_reg_ = (trace_ptr_reg_ + 1) % depth;
+    trace_count_reg_ = std::min(trace_count_reg_ + 1, depth);
 }
 
 // Register window (kg_regs), read side of the access of this cycle.
@@ -288,16 +398,86 @@ uint32_t KgModelImpl::reg_read(uint8_t offset, bool& decode_err) const {
         case kRegFaultCount: return fault_count_reg_;
         case kRegMaxWait: return max_wait_reg_;
         case kRegFaultMask: return fault_mask_reg_ & kFaultMaskBits;
-        case kRegTraceCtrl: return uint32_t(trace_frozen_reg_) | (trace_count_reg_ << 8);
+        case kRegTraceCtrl:
+            return uint32_t(trace_state_reg_ == TraceState::Frozen) |
+                   (uint32_t(trace_state_reg_ == TraceState::PostTrigger) << 1) |
+                   (trace_count_reg_ << 8);
         case kRegCycle: return cycle_count_reg_;
+        case kRegConfig2: return kConfig2Value;
+        case kRegTimeoutLimit: return wd_limit_reg_;
+        case kRegTraceCfg: return trace_cfg_reg_;
+        case kRegWatchStatus: return watch_status_reg_;
         default: break;
     }
+    if (offset >= kRegWinBase && offset < kRegWinBase + 3 * kWindows) {
+        const Window& win = win_reg_[size_t((offset - kRegWinBase) / 3)];
+        switch ((offset - kRegWinBase) % 3) {
+            case 0: return uint32_t(win.enable) | (uint32_t(win.lock) << 1);
+            case 1: return win.base;
+            default: return win.limit;
+        }
+    }
+    if (offset >= kRegWatchBase && offset < kRegWatchBase + 5 * kWatchpoints) {
+        const Watchpoint& wp = watch_reg_[size_t((offset - kRegWatchBase) / 5)];
+        switch ((offset - kRegWatchBase) % 5) {
+            case 0: return wp.ctrl;
+            case 1: return wp.addr;
+            case 2: return wp.amask;
+            case 3: return wp.data;
+            default: return wp.dmask;
+        }
+    }
+    if (offset >= kRegCountBase && offset <= kRegLastMapped)
+        return counter_reg_[size_t(offset - kRegCountBase)];
     if (offset >= kRegTraceBase) {
         const uint32_t rel = uint32_t(offset - kRegTraceBase);
         if ((rel >> 2) < uint32_t(params_.trace_depth)) return trace_read(rel >> 2, rel & 3u);
     }
     decode_err = true;
     return 0;
+}
+
+// Register window, write side: a mapped full-word write of the slot cycle, at its edge.
+// TRACE_CTRL acts through the trace strobes and the counters' clears are applied by step().
+void KgModelImpl::reg_write(uint8_t offset, uint32_t wdata) {
+    switch (offset) {
+        case kRegFaultStatus:
+            if (wdata & 1u) fault_reg_ = false;
+            sticky_reg_ &= uint8_t(~(wdata & kFaultMaskBits));
+            return;
+        case kRegFaultCount: fault_count_reg_ = 0; return;
+        case kRegMaxWait: max_wait_reg_ = 0; return;
+        case kRegFaultMask: fault_mask_reg_ = uint8_t(wdata & kFaultMaskBits); return;
+        case kRegTimeoutLimit:
+            // A value outside 2 .. TIMEOUT, bits 31:9 included, is ignored.
+            if (wdata >= 2 && wdata <= uint32_t(params_.timeout)) wd_limit_reg_ = wdata;
+            return;
+        case kRegTraceCfg: trace_cfg_reg_ = wdata & (0x7u | (post_mask_ << 8)); return;
+        case kRegWatchStatus: watch_status_reg_ &= uint8_t(~wdata & 0x3u); return;
+        default: break;
+    }
+    if (offset >= kRegWinBase && offset < kRegWinBase + 3 * kWindows) {
+        Window& win = win_reg_[size_t((offset - kRegWinBase) / 3)];
+        if (win.lock) return;  // read-only until reset
+        switch ((offset - kRegWinBase) % 3) {
+            case 0:
+                win.enable = (wdata & kWinCtrlEnable) != 0;
+                win.lock = (wdata & kWinCtrlLock) != 0;
+                return;
+            case 1: win.base = wdata & bound_mask_; return;
+            default: win.limit = wdata & bound_mask_; return;
+        }
+    }
+    if (offset >= kRegWatchBase && offset < kRegWatchBase + 5 * kWatchpoints) {
+        Watchpoint& wp = watch_reg_[size_t((offset - kRegWatchBase) / 5)];
+        switch ((offset - kRegWatchBase) % 5) {
+            case 0: wp.ctrl = wdata & kWatchCtrlBits; return;
+            case 1: wp.addr = wdata & addr_mask_; return;
+            case 2: wp.amask = wdata & addr_mask_; return;
+            case 3: wp.data = wdata; return;
+            default: wp.dmask = wdata; return;
+        }
+    }
 }
 
 Comb KgModelImpl::comb(const KgInputs& raw) const {
@@ -330,8 +510,8 @@ Comb KgModelImpl::comb(const KgInputs& raw) const {
     c.creq_we = c.creq_code == kFaultNone ? core_we : 0;
     c.creq_wdata = raw.core_wdata;
 
-    // Watchdog and abort: abort_now from the registered count alone.
-    c.abort_now = wd_count_reg_ >= uint32_t(params_.timeout);
+    // Watchdog and abort: abort_now from the registered count and the registered limit.
+    c.abort_now = wd_count_reg_ >= wd_limit_reg_;
     // The wait field is the count itself: TIMEOUT <= 511 keeps it within 9 bits.
     c.wait_count = wd_count_reg_;
 
@@ -373,6 +553,14 @@ Comb KgModelImpl::comb(const KgInputs& raw) const {
     c.fev_a.owner_dbg = rec.owner_dbg;
     c.fev_a.addr = rec.addr;
     c.fev_a.we = rec.we;
+
+    // Watchpoints on the same record: one WATCH event for one or two hits.
+    c.watch_hit = c.rec_valid ? watch(rec) : 0;
+    c.fev_w.valid = c.watch_hit != 0;
+    c.fev_w.code = kFaultWatch;
+    c.fev_w.owner_dbg = rec.owner_dbg;
+    c.fev_w.addr = rec.addr;
+    c.fev_w.we = rec.we;
 
     // Bring-up port: accept and the request decision of the accept cycle. The grant is
     // low while rst is high, so a host never sees a request taken at a reset edge.
@@ -440,7 +628,7 @@ Comb KgModelImpl::comb(const KgInputs& raw) const {
 
     out.fault = fault_reg_;
     out.fault_code = fault_reg_ ? first_code_reg_ : 0;
-    out.trace_frozen = trace_frozen_reg_;
+    out.trace_frozen = trace_state_reg_ == TraceState::Frozen;
     return c;
 }
 
@@ -458,6 +646,7 @@ void KgModelImpl::reset() {
     arb_dbg_dphase_abort_reg_ = false;
     arb_dbg_dphase_write_reg_ = false;
     wd_count_reg_ = 0;
+    wd_limit_reg_ = uint32_t(params_.timeout);
     slot_valid_reg_ = false;
     resp_valid_reg_ = false;
     fault_reg_ = false;
@@ -465,9 +654,15 @@ void KgModelImpl::reset() {
     fault_count_reg_ = 0;
     max_wait_reg_ = 0;
     fault_mask_reg_ = kFaultMaskReset;
+    trace_cfg_reg_ = 0;
+    win_reg_.fill(Window());
+    watch_reg_.fill(Watchpoint());
+    watch_status_reg_ = 0;
+    counter_reg_.fill(0);
     trace_ptr_reg_ = 0;
     trace_count_reg_ = 0;
-    trace_frozen_reg_ = false;
+    trace_state_reg_ = TraceState::Armed;
+    trace_post_left_reg_ = 0;
 }
 
 void KgModelImpl::step(const KgInputs& raw) {
@@ -477,6 +672,9 @@ void KgModelImpl::step(const KgInputs& raw) {
     }
     const Comb c = comb(raw);
     const KgOutputs& out = c.out;
+    // State read below is as registered in this cycle; copies keep it from the writes.
+    const uint8_t mask_this_cycle = fault_mask_reg_;
+    const uint32_t trace_cfg_this_cycle = trace_cfg_reg_;
 
     // kg_sync2 and the sticky protection latch.
     protect_armed_reg_ = protect_armed_reg_ || sync_out_reg_;
@@ -497,7 +695,7 @@ void KgModelImpl::step(const KgInputs& raw) {
     else if (c.creq_hold_break)
         chk_drop_pending_reg_ = true;
 
-    // kg_watchdog.
+    // kg_watchdog: the count; the limit is written with the other registers below.
     wd_count_reg_ = (out.mem_req && !raw.mem_grant) ? ((wd_count_reg_ + 1) & count_mask_) : 0;
 
     // kg_arbiter: lock, previous owner, data phases.
@@ -524,24 +722,15 @@ void KgModelImpl::step(const KgInputs& raw) {
     resp_rdata_reg_ = c.resp_rdata_next;
     resp_code_reg_ = c.resp_code_next;
 
-    // Fault logger: this cycle's writes act first, then fev_a, then fev_b.
-    // Reporting and the trace freeze use the mask as registered in this cycle.
-    const uint8_t mask_this_cycle = fault_mask_reg_;
-    if (c.reg_write && !c.reg_decode_err) {
-        const uint32_t wdata = slot_wdata_reg_;
-        switch (c.reg_offset) {
-            case kRegFaultStatus:
-                if (wdata & 1u) fault_reg_ = false;
-                sticky_reg_ &= uint8_t(~(wdata & kFaultMaskBits));
-                break;
-            case kRegFaultCount: fault_count_reg_ = 0; break;
-            case kRegMaxWait: max_wait_reg_ = 0; break;
-            case kRegFaultMask: fault_mask_reg_ = uint8_t(wdata & kFaultMaskBits); break;
-            default: break;
-        }
-    }
-    for (const FaultEvent* event : {&c.fev_a, &c.fev_b}) {
-        if (!(event->valid && ((mask_this_cycle >> event->code) & 1u))) continue;
+    // Registers and fault logger: this cycle's writes act first, then fev_a, fev_w, fev_b.
+    // Reporting and the trace trigger use the mask as registered in this cycle.
+    const bool write_mapped = c.reg_write && !c.reg_decode_err;
+    if (write_mapped) reg_write(c.reg_offset, slot_wdata_reg_);
+    const auto reported = [mask_this_cycle](const FaultEvent& event) {
+        return event.valid && ((mask_this_cycle >> event.code) & 1u) != 0;
+    };
+    for (const FaultEvent* event : {&c.fev_a, &c.fev_w, &c.fev_b}) {
+        if (!reported(*event)) continue;
         if (!fault_reg_) {
             fault_reg_ = true;
             first_code_reg_ = event->code;
@@ -554,26 +743,51 @@ void KgModelImpl::step(const KgInputs& raw) {
         fault_count_reg_ = std::min(fault_count_reg_ + 1, kFaultCountMax);
     }
     if (c.rec_valid) max_wait_reg_ = std::max(max_wait_reg_, c.rec.wait);
+    watch_status_reg_ |= c.watch_hit;
 
-    // kg_trace: a re-arm wins; otherwise an armed trace writes the record (freezing on an
-    // enabled code) and freezes on a reported refused bring-up request (fev_b); freeze-now last.
-    const uint32_t depth = uint32_t(params_.trace_depth);
-    const bool trace_armed = !trace_frozen_reg_;
+    // kg_counters: a clear (any write to the offset) acts first, then this cycle's event.
+    const bool blocked_code = c.rec.code == kFaultProtocol || c.rec.code == kFaultIllegalBe ||
+                              c.rec.code == kFaultAlias || c.rec.code == kFaultProtected;
+    const bool events[kCounters] = {
+        c.rec_valid && !c.rec.owner_dbg && !c.rec.timed_out,
+        out.core_pause,
+        c.rec_valid && c.rec.owner_dbg,
+        c.rec_valid && c.rec.timed_out,
+        c.rec_valid && c.rec.we != 0 && blocked_code,
+    };
+    for (int k = 0; k < kCounters; ++k) {
+        uint32_t& count = counter_reg_[size_t(k)];
+        if (write_mapped && c.reg_offset == kRegCountBase + k) count = 0;
+        if (events[k] && count != kCounterMax) ++count;
+    }
+
+    // kg_trace: a re-arm wins; an armed trace stores a passing or triggering record and
+    // takes a trigger; a post-trigger trace stores the next N passing records; freeze-now last.
+    const bool record_trigger = reported(c.fev_a) || reported(c.fev_w);
+    const bool trigger = record_trigger || reported(c.fev_b);
+    const bool passes = c.rec_valid && filter_passes(trace_cfg_this_cycle, c.rec, c.watch_hit != 0);
     if (c.trace_rearm) {
         trace_ptr_reg_ = 0;
         trace_count_reg_ = 0;
-        trace_frozen_reg_ = false;
-    } else if (trace_armed) {
-        if (c.rec_valid) {
-            trace_store_[trace_ptr_reg_] = c.rec.words();
-            trace_ptr_reg_ = (trace_ptr_reg_ + 1) % depth;
-            trace_count_reg_ = std::min(trace_count_reg_ + 1, depth);
-            if (c.rec.code != kFaultNone && ((mask_this_cycle >> c.rec.code) & 1u))
-                trace_frozen_reg_ = true;
+        trace_state_reg_ = TraceState::Armed;
+        trace_post_left_reg_ = 0;
+    } else if (trace_state_reg_ == TraceState::Armed) {
+        if (passes || (c.rec_valid && record_trigger)) trace_store(c.rec);
+        if (trigger) {
+            const uint32_t post = (trace_cfg_this_cycle >> 8) & post_mask_;
+            trace_state_reg_ = post == 0 ? TraceState::Frozen : TraceState::PostTrigger;
+            trace_post_left_reg_ = post;
         }
-        if (c.fev_b.valid && ((mask_this_cycle >> c.fev_b.code) & 1u)) trace_frozen_reg_ = true;
+    } else if (trace_state_reg_ == TraceState::PostTrigger) {
+        if (passes) {
+            trace_store(c.rec);
+            if (--trace_post_left_reg_ == 0) trace_state_reg_ = TraceState::Frozen;
+        }
     }
-    if (c.trace_freeze) trace_frozen_reg_ = true;
+    if (c.trace_freeze) {
+        trace_state_reg_ = TraceState::Frozen;
+        trace_post_left_reg_ = 0;
+    }
 
     cycle_count_reg_ = cycle_count_reg_ + 1;
 }
@@ -582,7 +796,7 @@ void KgModelImpl::step(const KgInputs& raw) {
 bool KgModelImpl::idle() const {
     return !slot_valid_reg_ && wd_count_reg_ == 0 && !arb_core_dphase_reg_ &&
            !arb_dbg_dphase_reg_ && !resp_valid_reg_ && !fault_reg_ && trace_count_reg_ == 0 &&
-           !trace_frozen_reg_;
+           trace_state_reg_ == TraceState::Armed;
 }
 
 KgModel::KgModel(const KgParams& params) : impl_(new KgModelImpl(params)) {}

@@ -13,13 +13,23 @@ namespace {
 
 // Values from the specification's tables.
 constexpr uint8_t kNone = 0, kProtocol = 1, kIllegalBe = 2, kAlias = 3, kProtected = 4,
-                  kTimeout = 5;
+                  kTimeout = 5, kWatch = 6;
 constexpr uint8_t kOkay = 0, kDecode = 1, kBlocked = 2, kRespTimeout = 3;
 constexpr uint8_t kId = 0x00, kConfig0 = 0x01, kConfig1 = 0x02, kProtect = 0x03,
                   kFaultStatus = 0x04, kFaultInfo = 0x05, kFaultAddr = 0x06, kFaultTime = 0x07,
                   kFaultCount = 0x08, kMaxWait = 0x09, kFaultMask = 0x0A, kTraceCtrl = 0x0B,
                   kCycle = 0x0C, kTrace = 0x80;
-constexpr uint32_t kIdValue = 0x4B470100u;  // "KG", version 1.0
+// Release 1.1 registers.
+constexpr uint8_t kConfig2 = 0x0D, kTimeoutLimit = 0x0E, kTraceCfg = 0x0F, kWin0Ctrl = 0x10,
+                  kWin0Base = 0x11, kWin0Limit = 0x12, kWin1Ctrl = 0x13, kWin1Base = 0x14,
+                  kWin1Limit = 0x15, kWatch0Ctrl = 0x16, kWatch0Addr = 0x17, kWatch0Amask = 0x18,
+                  kWatch0Data = 0x19, kWatch0Dmask = 0x1A, kWatch1Ctrl = 0x1B, kWatch1Addr = 0x1C,
+                  kWatch1Amask = 0x1D, kWatch1Data = 0x1E, kWatch1Dmask = 0x1F,
+                  kWatchStatus = 0x20, kCntCoreGrant = 0x21, kCntCorePause = 0x22,
+                  kCntDbgAccess = 0x23, kCntAbort = 0x24, kCntBlocked = 0x25;
+// WATCHn_CTRL bits: enable, reads, writes, core, bring-up.
+constexpr uint32_t kWEn = 1, kWRd = 2, kWWr = 4, kWCore = 8, kWDbg = 16;
+constexpr uint32_t kIdValue = 0x4B470101u;  // "KG", version 1.1
 constexpr uint32_t kJunk = 0xDEADBEEFu;  // memory read data nobody may forward
 
 int g_checks = 0;
@@ -1038,7 +1048,7 @@ void test_decision_table() {
         {"register middle bits, illegal", probe.regs(0x100), 0x6, false, kDecode, 0, kNone, 2},
         {"register enables 0011", probe.regs(kId), 0x3, false, kBlocked, 0, kNone, 2},
         {"register enables 0110", probe.regs(kFaultMask), 0x6, false, kBlocked, 0, kNone, 2},
-        {"register unmapped read", probe.regs(0x0D), 0x0, false, kDecode, 0, kNone, 2},
+        {"register unmapped read", probe.regs(0x26), 0x0, false, kDecode, 0, kNone, 2},
         {"register unmapped write", probe.regs(0x7F), 0xF, false, kDecode, 0, kNone, 2},
         {"register read ID", probe.regs(kId), 0x0, false, kOkay, kIdValue, kNone, 2},
         {"register write ID", probe.regs(kId), 0xF, false, kOkay, 0, kNone, 2},
@@ -1130,7 +1140,7 @@ void test_register_window() {
     reg_write(b, kId, 0);
     CHECK(b, reg_read(b, kId), kIdValue);
     reg_write(b, kFaultMask, 0xFFFFFFFFu);
-    CHECK(b, reg_read(b, kFaultMask), 0x3E);
+    CHECK(b, reg_read(b, kFaultMask), 0x7E);  // bits 6:1, WATCH included
     reg_write(b, kFaultMask, 0x04);
     CHECK(b, reg_read(b, kFaultMask), 0x04);
     Response r = dbg_access(b, b.regs(kFaultMask), 0x1, 0x3E);
@@ -1146,7 +1156,7 @@ void test_register_window() {
     CHECK(b, r.resp, kDecode);
     r = dbg_access(b, b.regs(trace_offset(0, 0)), 0xF, 0x1);  // read-only, ignored
     CHECK(b, r.resp, kOkay);
-    r = dbg_access(b, b.regs(0x0D), 0xF, 0x3);
+    r = dbg_access(b, b.regs(0x26), 0xF, 0x3);
     CHECK(b, r.resp, kDecode);
     CHECK(b, reg_read(b, kTraceCtrl), 0);
     // Read-only CYCLE ignores a write.
@@ -1387,6 +1397,642 @@ void test_fault_logger() {
     }
 }
 
+// ---------------------------------------------------------------------------------------
+// Release 1.1.
+
+// A core request that the memory does not grant; the caller ticks.
+void stuck_core(Bench& b, uint32_t addr, uint8_t we, uint32_t wdata = 0) {
+    b.core(true, addr, we, wdata);
+    b.in.mem_grant = false;
+}
+
+// Register map of release 1.1: reset values, field widths, read-only and unmapped offsets.
+void test_release11_registers() {
+    KgParams p;
+    p.addr_w = 20;
+    p.ram_bytes_log2 = 10;
+    p.timeout = 100;
+    p.trace_depth = 8;
+    Bench b("release 1.1 register map", p);
+    CHECK(b, reg_read(b, kId), 0x4B470101u);
+    CHECK(b, reg_read(b, kConfig2), 0x00050202u);
+    CHECK(b, reg_read(b, kTimeoutLimit), 100);
+    CHECK(b, reg_read(b, kFaultMask), 0x3E);  // WATCH clear at reset
+    for (uint8_t off = kTraceCfg; off <= kCntBlocked; ++off) CHECK(b, reg_read(b, off), 0);
+    reg_write(b, kConfig2, 0);
+    CHECK(b, reg_read(b, kConfig2), 0x00050202u);
+    // Field widths: RAM_WORDS_W = 8, so window bounds are 9 bits; ADDR_W 20; TIW 3.
+    const struct {
+        uint8_t offset;
+        uint32_t read_back;
+    } widths[] = {
+        {kTraceCfg, 0x707}, {kWin0Base, 0x1FF}, {kWin0Limit, 0x1FF}, {kWin1Base, 0x1FF},
+        {kWin1Limit, 0x1FF}, {kWatch0Ctrl, 0x1F}, {kWatch0Addr, 0xFFFFF}, {kWatch0Amask, 0xFFFFF},
+        {kWatch0Data, 0xFFFFFFFFu}, {kWatch0Dmask, 0xFFFFFFFFu}, {kWatch1Ctrl, 0x1F},
+        {kWatch1Addr, 0xFFFFF}, {kWatch1Amask, 0xFFFFF}, {kWatch1Data, 0xFFFFFFFFu},
+        {kWatch1Dmask, 0xFFFFFFFFu}, {kWin1Ctrl, 0x1}, {kWin0Ctrl, 0x3},
+    };
+    for (const auto& w : widths) {
+        reg_write(b, w.offset, w.offset == kWin1Ctrl ? 0xFFFFFFFDu : 0xFFFFFFFFu);
+        CHECK(b, reg_read(b, w.offset), w.read_back);
+    }
+    // Window 0 is now locked: its registers ignore writes until reset.
+    reg_write(b, kWin0Base, 0);
+    reg_write(b, kWin0Ctrl, 0);
+    CHECK(b, reg_read(b, kWin0Base), 0x1FF);
+    CHECK(b, reg_read(b, kWin0Ctrl), 0x3);
+    reg_write(b, kWin1Ctrl, 0);  // window 1 is not locked
+    CHECK(b, reg_read(b, kWin1Ctrl), 0);
+    // The counters and WATCH_STATUS: counters clear on any write; status is W1C.
+    reg_write(b, kWatchStatus, 0xFFFFFFFFu);
+    CHECK(b, reg_read(b, kWatchStatus), 0);
+    for (uint32_t off : {0x26u, 0x40u, 0x7Fu}) {
+        Response r = dbg_access(b, b.regs(off), 0x0, 0);
+        CHECK(b, r.resp, kDecode);
+        r = dbg_access(b, b.regs(off), 0xF, 0x1);
+        CHECK(b, r.resp, kDecode);
+    }
+    b.reset();
+    CHECK(b, reg_read(b, kWin0Ctrl), 0);
+    CHECK(b, reg_read(b, kWin0Base), 0);
+    CHECK(b, reg_read(b, kTraceCfg), 0);
+    CHECK(b, reg_read(b, kWatch1Dmask), 0);
+}
+
+// Write-protect windows: bounds, empty and full-RAM windows, priority, both owners.
+void test_windows() {
+    Bench b("write-protect windows");
+    reg_write(b, kWin0Base, 0x10);
+    reg_write(b, kWin0Limit, 0x20);
+    CHECK(b, core_granted(b, 0x10, 0xF), 0xF);  // not enabled yet
+    reg_write(b, kWin0Ctrl, 1);
+    CHECK(b, b.out().fault, 0);
+    CHECK(b, core_granted(b, 0x0F, 0xF), 0xF);   // base - 1
+    CHECK(b, core_granted(b, 0x20, 0x3), 0x3);   // limit
+    CHECK(b, core_granted(b, 0x10, 0x0), 0x0);   // a read at base
+    CHECK(b, b.out().fault, 0);
+    CHECK(b, core_granted(b, 0x1F, 0x3), 0x0);   // limit - 1
+    CHECK(b, b.out().fault_code, kProtected);
+    CHECK(b, reg_read(b, kFaultInfo), kProtected | (0x3u << 4));
+    CHECK(b, reg_read(b, kFaultAddr), 0x1F);
+    CHECK(b, core_granted(b, 0x10, 0x1), 0x0);   // base
+    CHECK(b, core_granted(b, b.alias_bit() | 0x10, 0xF), 0x0);  // ALIAS first
+    CHECK(b, core_granted(b, 0x11, 0x6), 0x0);   // ILLEGAL_BE first
+    CHECK(b, core_granted(b, b.window(2, 0x11), 0xF), 0xF);  // outside the RAM window
+    CHECK(b, reg_read(b, kFaultStatus), 1u | (1u << kProtected) | (1u << kAlias) | (1u << kIllegalBe));
+    CHECK(b, reg_read(b, kFaultCount), 4);
+    // Bring-up write inside: refused with BLOCKED and a PROTECTED event; a read passes.
+    Response r = dbg_access(b, 0x18, 0xF, 0x1234);
+    CHECK(b, r.resp, kBlocked);
+    CHECK(b, reg_read(b, kFaultCount), 5);
+    r = dbg_access(b, 0x18, 0x0, 0);
+    CHECK(b, r.resp, kOkay);
+    r = dbg_access(b, 0x20, 0xF, 0x1);
+    CHECK(b, r.resp, kOkay);
+    // Window 1: empty (limit not above base), then the top word, then the whole RAM.
+    reg_write(b, kWin1Base, 0x30);
+    reg_write(b, kWin1Limit, 0x30);
+    reg_write(b, kWin1Ctrl, 1);
+    CHECK(b, core_granted(b, 0x30, 0xF), 0xF);
+    reg_write(b, kWin1Limit, 0x2F);
+    CHECK(b, core_granted(b, 0x30, 0xF), 0xF);
+    reg_write(b, kWin1Base, 0x7FF);
+    reg_write(b, kWin1Limit, 0xFFFFF800u);  // bits above RAM_WORDS_W ignored: 0x800
+    CHECK(b, reg_read(b, kWin1Limit), 0x800);
+    CHECK(b, core_granted(b, 0x7FF, 0xF), 0x0);
+    CHECK(b, core_granted(b, 0x7FE, 0xF), 0xF);
+    reg_write(b, kWin1Base, 0);
+    for (uint32_t word : {0x0u, 0x400u, 0x7FFu}) CHECK(b, core_granted(b, word, 0x8), 0x0);
+    r = dbg_access(b, 0x400, 0x1, 0);
+    CHECK(b, r.resp, kBlocked);
+    // Disabled again: everything writes; the disable took effect from the next cycle.
+    reg_write(b, kWin1Ctrl, 0);
+    reg_write(b, kWin0Ctrl, 0);
+    CHECK(b, core_granted(b, 0x18, 0xF), 0xF);
+    r = dbg_access(b, 0x18, 0xF, 0x1);
+    CHECK(b, r.resp, kOkay);
+    // A window with PROTECT_TOP: both protect, each on its own.
+    KgParams p;
+    p.protect_top = 8;
+    Bench q("window with PROTECT_TOP", p);
+    arm_protection(q);
+    reg_write(q, kWin0Base, 0x100);
+    reg_write(q, kWin0Limit, 0x101);
+    reg_write(q, kWin0Ctrl, 1);
+    CHECK(q, core_granted(q, 0x7, 0xF), 0x0);
+    CHECK(q, core_granted(q, 0x8, 0xF), 0xF);
+    CHECK(q, core_granted(q, 0x100, 0xF), 0x0);
+    CHECK(q, core_granted(q, 0x101, 0xF), 0xF);
+    CHECK(q, reg_read(q, kFaultCount), 2);
+}
+
+// Lock: the locking write is performed in full; later writes are ignored until reset.
+void test_window_lock() {
+    Bench b("window lock");
+    reg_write(b, kWin1Base, 0x40);
+    reg_write(b, kWin1Limit, 0x41);
+    reg_write(b, kWin1Ctrl, 0x3);
+    CHECK(b, reg_read(b, kWin1Ctrl), 0x3);
+    CHECK(b, core_granted(b, 0x40, 0xF), 0x0);
+    reg_write(b, kWin1Ctrl, 0x0);
+    reg_write(b, kWin1Base, 0x0);
+    reg_write(b, kWin1Limit, 0x0);
+    CHECK(b, reg_read(b, kWin1Ctrl), 0x3);
+    CHECK(b, reg_read(b, kWin1Base), 0x40);
+    CHECK(b, reg_read(b, kWin1Limit), 0x41);
+    CHECK(b, core_granted(b, 0x40, 0xF), 0x0);
+    // Locking with the enable clear: a locked, disabled window.
+    reg_write(b, kWin0Ctrl, 0x2);
+    reg_write(b, kWin0Ctrl, 0x1);
+    CHECK(b, reg_read(b, kWin0Ctrl), 0x2);
+    b.reset();
+    CHECK(b, reg_read(b, kWin1Ctrl), 0);
+    CHECK(b, core_granted(b, 0x40, 0xF), 0xF);
+    reg_write(b, kWin1Ctrl, 0x1);
+    CHECK(b, reg_read(b, kWin1Ctrl), 0x1);
+}
+
+// A window change applies to requests first checked from the cycle after its register
+// slot cycle; a paused core request keeps its first cycle's code.
+void test_window_timing() {
+    {
+        Bench b("window enabled while a core write is paused");
+        reg_write(b, kWin0Base, 0x40);
+        reg_write(b, kWin0Limit, 0x48);
+        stuck_core(b, 0x44, 0xF, 0xAB);
+        CHECK(b, b.out().mem_we, 0xF);
+        b.tick();
+        reg_write(b, kWin0Ctrl, 1);  // the core stays paused throughout
+        CHECK(b, b.out().core_pause, 1);
+        CHECK(b, b.out().mem_we, 0xF);  // held code NONE stands
+        b.in.mem_grant = true;
+        CHECK(b, b.out().core_grant, 1);
+        CHECK(b, b.out().mem_we, 0xF);
+        b.tick();
+        CHECK(b, b.out().mem_we, 0x0);  // the same write again: a new request, blocked
+        CHECK(b, b.out().core_grant, 1);
+        b.tick();
+        b.core(false);
+        CHECK(b, b.out().fault_code, kProtected);
+        CHECK(b, reg_read(b, kFaultCount), 1);
+    }
+    {
+        Bench b("window disabled while a blocked write is paused");
+        reg_write(b, kWin0Base, 0x40);
+        reg_write(b, kWin0Limit, 0x48);
+        reg_write(b, kWin0Ctrl, 1);
+        stuck_core(b, 0x44, 0xF, 0xAB);
+        CHECK(b, b.out().mem_we, 0x0);
+        b.tick();
+        reg_write(b, kWin0Ctrl, 0);
+        CHECK(b, b.out().mem_we, 0x0);
+        b.in.mem_grant = true;
+        CHECK(b, b.out().core_grant, 1);
+        b.tick();
+        b.core(false);
+        CHECK(b, b.out().fault_code, kProtected);
+        CHECK(b, reg_read(b, trace_offset(0, 2)) >> 4 & 0x7, kProtected);
+    }
+    {
+        // Accept in cycle a, served in a+1, in force from a+2.
+        Bench b("window write timing");
+        reg_write(b, kWin0Base, 0x40);
+        reg_write(b, kWin0Limit, 0x48);
+        b.in.mem_grant = true;
+        b.dbg(true, b.regs(kWin0Ctrl), 0xF, 1);
+        CHECK(b, b.out().dbg_grant, 1);
+        b.core(true, 0x41, 0xF);
+        CHECK(b, b.out().mem_we, 0xF);  // cycle a
+        b.tick();
+        b.dbg(false);
+        b.core(true, 0x42, 0xF);
+        CHECK(b, b.out().mem_we, 0xF);  // cycle a+1, the slot cycle
+        b.tick();
+        b.core(true, 0x43, 0xF);
+        CHECK(b, b.out().mem_we, 0x0);  // cycle a+2
+        b.tick();
+        b.core(false);
+        // Bring-up: checked at accept; accepted in a+1 of a window write, it still writes.
+        b.dbg(true, b.regs(kWin0Ctrl), 0xF, 0);
+        b.tick();
+        b.dbg(true, 0x44, 0xF, 0x5);
+        CHECK(b, b.out().dbg_grant, 0);  // slot busy in a+1
+        b.tick();
+        CHECK(b, b.out().dbg_grant, 1);  // a+2: the window is off by now
+        b.tick();
+        b.dbg(false);
+        CHECK(b, b.out().mem_we, 0xF);
+        b.tick();
+        b.tick();
+        CHECK(b, b.out().dbg_rresp, kOkay);
+        CHECK(b, b.out().dbg_rvalid, 1);
+    }
+}
+
+// Watchpoints: each term of the hit table, both owners, masked and reported hits, two
+// hits on one record, a hit with a check code.
+void test_watchpoints() {
+    Bench b("watchpoints");
+    const uint32_t all = 0x3FFFFFFFu;
+    reg_write(b, kWatch0Addr, 0x50);
+    reg_write(b, kWatch0Amask, all);
+    reg_write(b, kWatch0Ctrl, kWEn | kWWr | kWCore);
+    core_granted(b, 0x50, 0xF);
+    CHECK(b, b.out().fault, 0);  // masked at reset
+    CHECK(b, reg_read(b, kWatchStatus), 1);
+    CHECK(b, reg_read(b, kFaultStatus), 0);
+    CHECK(b, reg_read(b, kTraceCtrl), 1u << 8);
+    reg_write(b, kWatchStatus, 1);
+    CHECK(b, reg_read(b, kWatchStatus), 0);
+    core_granted(b, 0x50, 0x0);  // a read: kind
+    core_granted(b, 0x51, 0xF);  // address
+    Response r = dbg_access(b, 0x50, 0xF, 0);  // bring-up owner not enabled
+    CHECK(b, r.resp, kOkay);
+    CHECK(b, reg_read(b, kWatchStatus), 0);
+    core_granted(b, 0x50, 0x6);  // blocked to a read, still a write: hit (and ILLEGAL_BE)
+    CHECK(b, reg_read(b, kWatchStatus), 1);
+    CHECK(b, reg_read(b, kFaultStatus), 1u | (1u << kIllegalBe));
+    CHECK(b, reg_read(b, kFaultCount), 1);  // WATCH not reported
+    reg_write(b, kFaultStatus, 0x7F);
+    reg_write(b, kFaultCount, 0);
+    reg_write(b, kWatchStatus, 3);
+    reg_write(b, kTraceCtrl, 1);
+    reg_write(b, kFaultMask, 0x7E);
+    // Address mask: low four bits not compared.
+    reg_write(b, kWatch0Amask, all & ~0xFu);
+    core_granted(b, 0x60, 0xF);
+    CHECK(b, b.out().fault, 0);
+    const int hit_cycle = b.cycle;
+    core_granted(b, 0x5F, 0xC, 0xCAFE0000u);
+    CHECK(b, b.out().fault, 1);
+    CHECK(b, b.out().fault_code, kWatch);
+    CHECK(b, b.out().trace_frozen, 1);
+    CHECK(b, reg_read(b, kFaultInfo), kWatch | (0xCu << 4));
+    CHECK(b, reg_read(b, kFaultAddr), 0x5F);
+    CHECK(b, reg_read(b, kFaultTime), uint32_t(hit_cycle));
+    CHECK(b, reg_read(b, kFaultStatus), 1u | (1u << kWatch));
+    CHECK(b, reg_read(b, kTraceCtrl), (2u << 8) | 1u);
+    CHECK(b, reg_read(b, trace_offset(1, 0)), entry_word0(0x5F, false, false));
+    CHECK(b, reg_read(b, trace_offset(1, 1)), 0xCAFE0000u);
+    CHECK(b, reg_read(b, trace_offset(1, 2)), entry_word2(0xC, kNone, 0, uint32_t(hit_cycle)));
+    // AMASK zero matches every address; data value and mask; bring-up owner.
+    auto clear_all = [&]() {
+        reg_write(b, kFaultStatus, 0x7F);
+        reg_write(b, kFaultCount, 0);
+        reg_write(b, kWatchStatus, 3);
+        reg_write(b, kTraceCtrl, 1);
+    };
+    clear_all();
+    reg_write(b, kWatch0Amask, 0);
+    reg_write(b, kWatch0Data, 0x00001234u);
+    reg_write(b, kWatch0Dmask, 0x0000FFFFu);
+    reg_write(b, kWatch0Ctrl, kWEn | kWRd | kWWr | kWDbg);
+    core_granted(b, 0x70, 0xF, 0x00001234u);  // core not enabled
+    r = dbg_access(b, 0x71, 0x0, 0);           // a read never matches a data compare
+    r = dbg_access(b, 0x72, 0xF, 0x00001235u);  // data differs
+    CHECK(b, b.out().fault, 0);
+    r = dbg_access(b, 0x73, 0xF, 0xFFFF1234u);
+    CHECK(b, r.resp, kOkay);
+    CHECK(b, b.out().fault_code, kWatch);
+    CHECK(b, reg_read(b, kFaultInfo), kWatch | (1u << 3) | (0xFu << 4));
+    CHECK(b, reg_read(b, kFaultAddr), 0x73);
+    // Two watchpoints on one record: one event; the status shows both.
+    clear_all();
+    reg_write(b, kWatch0Dmask, 0);
+    reg_write(b, kWatch0Ctrl, kWEn | kWRd | kWCore);
+    reg_write(b, kWatch1Addr, 0x80);
+    reg_write(b, kWatch1Amask, all);
+    reg_write(b, kWatch1Ctrl, kWEn | kWRd | kWCore);
+    core_granted(b, 0x80, 0x0);
+    CHECK(b, reg_read(b, kWatchStatus), 3);
+    CHECK(b, reg_read(b, kFaultCount), 1);
+    core_granted(b, 0x81, 0x0);
+    CHECK(b, reg_read(b, kWatchStatus), 3);
+    CHECK(b, reg_read(b, kFaultCount), 2);  // frozen trace, the logger still counts
+    // A hit on a record with a check code: two events, the check code first.
+    clear_all();
+    reg_write(b, kWatch1Ctrl, 0);
+    core_granted(b, b.alias_bit() | 0x5, 0x0);
+    CHECK(b, b.out().fault_code, kAlias);
+    CHECK(b, reg_read(b, kFaultStatus), 1u | (1u << kAlias) | (1u << kWatch));
+    CHECK(b, reg_read(b, kFaultCount), 2);
+    CHECK(b, reg_read(b, kWatchStatus), 1);
+    // With the check code masked, the WATCH event is the first fault.
+    clear_all();
+    reg_write(b, kFaultMask, 0x7E & ~(1u << kAlias));
+    core_granted(b, b.alias_bit() | 0x6, 0x0);
+    CHECK(b, b.out().fault_code, kWatch);
+    CHECK(b, reg_read(b, kFaultCount), 1);
+    // An aborted record is watched too.
+    KgParams p;
+    p.timeout = 4;
+    Bench t("watchpoint on an aborted record", p);
+    reg_write(t, kFaultMask, 0x7E & ~(1u << kTimeout));
+    reg_write(t, kWatch0Ctrl, kWEn | kWRd | kWCore);
+    stuck_core(t, 0x90, 0x0);
+    for (int i = 0; i < 4; ++i) t.tick();
+    CHECK(t, t.out().core_grant, 1);
+    CHECK(t, t.out().mem_req, 0);
+    t.tick();
+    t.core(false);
+    CHECK(t, t.out().fault_code, kWatch);
+    CHECK(t, reg_read(t, trace_offset(0, 0)), entry_word0(0x90, true, false));
+}
+
+// Trace capture filter, trigger and post-trigger count.
+void test_trace_filter() {
+    KgParams p;
+    p.trace_depth = 8;
+    Bench b("trace filter", p);
+    auto count = [&]() { return (reg_read(b, kTraceCtrl) >> 8) & 0xFF; };
+    // Mode 1: writes only.
+    reg_write(b, kTraceCfg, 1);
+    core_granted(b, 0x10, 0x0);
+    core_granted(b, 0x11, 0xF);
+    core_granted(b, 0x12, 0x0);
+    CHECK(b, count(), 1);
+    CHECK(b, reg_read(b, trace_offset(0, 0)), entry_word0(0x11, false, false));
+    // Mode 2: records with a code or a watch hit (mask not consulted).
+    reg_write(b, kTraceCtrl, 1);
+    reg_write(b, kFaultMask, 0x3E & ~(1u << kIllegalBe));
+    reg_write(b, kTraceCfg, 2);
+    reg_write(b, kWatch0Addr, 0x22);
+    reg_write(b, kWatch0Amask, 0x3FFFFFFF);
+    reg_write(b, kWatch0Ctrl, kWEn | kWRd | kWWr | kWCore);
+    core_granted(b, 0x20, 0xF);
+    core_granted(b, 0x21, 0x6);  // ILLEGAL_BE, masked: stored, no trigger
+    core_granted(b, 0x22, 0x0);  // watch hit, WATCH masked: stored
+    core_granted(b, 0x23, 0x0);
+    CHECK(b, count(), 2);
+    CHECK(b, b.out().trace_frozen, 0);
+    CHECK(b, reg_read(b, trace_offset(0, 0)), entry_word0(0x21, false, false));
+    CHECK(b, reg_read(b, trace_offset(1, 0)), entry_word0(0x22, false, false));
+    // Mode 3: owner. Bring-up records only.
+    reg_write(b, kTraceCtrl, 1);
+    reg_write(b, kWatch0Ctrl, 0);
+    reg_write(b, kTraceCfg, 3 | 4);
+    core_granted(b, 0x30, 0xF);
+    Response r = dbg_access(b, 0x31, 0x0, 0);
+    CHECK(b, r.resp, kOkay);
+    CHECK(b, count(), 1);
+    CHECK(b, reg_read(b, trace_offset(0, 0)), entry_word0(0x31, false, true));
+    reg_write(b, kTraceCfg, 3);  // core records only
+    core_granted(b, 0x32, 0x0);
+    r = dbg_access(b, 0x33, 0x0, 0);
+    CHECK(b, count(), 2);
+    CHECK(b, reg_read(b, trace_offset(1, 0)), entry_word0(0x32, false, false));
+    // A trigger the filter would drop is stored: a core read of an aliased address
+    // with the bring-up-only filter.
+    reg_write(b, kTraceCfg, 3 | 4);
+    core_granted(b, b.alias_bit() | 0x34, 0x0);
+    CHECK(b, b.out().trace_frozen, 1);
+    CHECK(b, count(), 3);
+    CHECK(b, reg_read(b, trace_offset(2, 0)), entry_word0(b.alias_bit() | 0x34, false, false));
+    // Mode 0 after a re-arm: everything again.
+    reg_write(b, kTraceCfg, 0);
+    reg_write(b, kTraceCtrl, 1);
+    core_granted(b, 0x35, 0x0);
+    CHECK(b, count(), 1);
+    // A filter write governs from the cycle after its slot cycle: a read completing in the
+    // slot cycle is stored under mode 0, one a cycle later is dropped under mode 1.
+    b.in.mem_grant = true;
+    b.dbg(true, b.regs(kTraceCfg), 0xF, 1);
+    b.tick();
+    b.dbg(false);
+    b.core(true, 0x36, 0x0);
+    b.tick();
+    b.core(true, 0x37, 0x0);
+    b.tick();
+    b.core(false);
+    CHECK(b, count(), 2);
+    CHECK(b, reg_read(b, trace_offset(1, 0)), entry_word0(0x36, false, false));
+}
+
+void test_post_trigger(int post) {
+    KgParams p;
+    p.trace_depth = 8;
+    Bench b("post-trigger N=" + std::to_string(post), p);
+    reg_write(b, kTraceCfg, uint32_t(post) << 8);
+    CHECK(b, reg_read(b, kTraceCfg), uint32_t(post) << 8);
+    for (uint32_t i = 0; i < 3; ++i) core_granted(b, 0x100 + i, 0x0);
+    core_granted(b, 0x1F0, 0x6);  // the trigger
+    CHECK(b, b.out().trace_frozen, post == 0);
+    CHECK(b, reg_read(b, kTraceCtrl), (4u << 8) | (post == 0 ? 1u : 2u));
+    // A write of TRACE_CFG now does not change the phase in progress.
+    reg_write(b, kTraceCfg, 0);
+    for (int i = 0; i < post; ++i) {
+        CHECK(b, b.out().trace_frozen, 0);
+        // A second fault in the post-trigger phase is stored and logged, not a trigger.
+        core_granted(b, 0x200 + uint32_t(i), i == 0 ? 0x5 : 0x0);
+    }
+    CHECK(b, b.out().trace_frozen, 1);
+    core_granted(b, 0x300, 0x0);  // frozen: not stored
+    const uint32_t stored = std::min(4u + uint32_t(post), 8u);
+    CHECK(b, reg_read(b, kTraceCtrl), (stored << 8) | 1u);
+    // The trigger entry sits N entries before the newest.
+    CHECK(b, reg_read(b, trace_offset(int(stored) - 1 - post, 0)), entry_word0(0x1F0, false, false));
+    if (post > 0) CHECK(b, reg_read(b, trace_offset(int(stored) - 1, 0)), entry_word0(0x200 + uint32_t(post) - 1, false, false));
+    CHECK(b, reg_read(b, kFaultInfo), kIllegalBe | (0x6u << 4));
+    CHECK(b, reg_read(b, kFaultAddr), 0x1F0);
+    CHECK(b, reg_read(b, kFaultCount), post > 0 ? 2 : 1);
+}
+
+void test_post_trigger_control() {
+    KgParams p;
+    p.trace_depth = 8;
+    {
+        Bench b("freeze now in the post-trigger phase", p);
+        reg_write(b, kTraceCfg, 5u << 8);
+        core_granted(b, 0x10, 0x6);
+        core_granted(b, 0x11, 0x0);
+        CHECK(b, reg_read(b, kTraceCtrl), (2u << 8) | 2u);
+        reg_write(b, kTraceCtrl, 2);
+        CHECK(b, b.out().trace_frozen, 1);
+        core_granted(b, 0x12, 0x0);
+        CHECK(b, reg_read(b, kTraceCtrl), (2u << 8) | 1u);
+    }
+    {
+        Bench b("re-arm in the post-trigger phase", p);
+        reg_write(b, kTraceCfg, 5u << 8);
+        core_granted(b, 0x10, 0x6);
+        reg_write(b, kTraceCtrl, 1);
+        CHECK(b, reg_read(b, kTraceCtrl), 0u);
+        core_granted(b, 0x11, 0x0);
+        CHECK(b, reg_read(b, kTraceCtrl), 1u << 8);
+        // Armed again: a new trigger starts a new phase (the fault record still holds the first).
+        core_granted(b, 0x12, 0x5);
+        CHECK(b, reg_read(b, kTraceCtrl), (2u << 8) | 2u);
+        CHECK(b, reg_read(b, kFaultAddr), 0x10);
+    }
+    {
+        // A refused bring-up request triggers; N counts the records after it.
+        Bench b("post-trigger after a refused request", p);
+        reg_write(b, kTraceCfg, 1u << 8);
+        Response r = dbg_access(b, 0x20, 0x6, 0);
+        CHECK(b, r.resp, kBlocked);
+        CHECK(b, reg_read(b, kTraceCtrl), 2u);
+        core_granted(b, 0x21, 0x0);
+        CHECK(b, reg_read(b, kTraceCtrl), (1u << 8) | 1u);
+    }
+    {
+        // TRACE_DEPTH-1 with the full depth: the trigger ends up as the oldest entry.
+        Bench b("post-trigger N=TRACE_DEPTH-1, 32 entries");
+        reg_write(b, kTraceCfg, 31u << 8);
+        for (uint32_t i = 0; i < 40; ++i) core_granted(b, 0x400 + i, 0x0);
+        core_granted(b, 0x7F0, 0x6);
+        for (uint32_t i = 0; i < 31; ++i) core_granted(b, 0x500 + i, 0x0);
+        CHECK(b, b.out().trace_frozen, 1);
+        CHECK(b, reg_read(b, kTraceCtrl), (32u << 8) | 1u);
+        CHECK(b, reg_read(b, trace_offset(0, 0)), entry_word0(0x7F0, false, false));
+        CHECK(b, reg_read(b, trace_offset(31, 0)), entry_word0(0x500 + 30, false, false));
+    }
+}
+
+// Run-time timeout limit: aborts at the programmed count, illegal writes, changes while
+// a request waits. Returns the cycle count of the abort (pause cycles before it).
+int abort_after(Bench& b, uint32_t addr, int limit_cycles = 600) {
+    stuck_core(b, addr, 0x0);
+    for (int t = 0; t < limit_cycles; ++t) {
+        const KgOutputs o = b.out();
+        if (o.core_grant) {
+            CHECK(b, o.mem_req, 0);
+            b.tick();
+            b.core(false);
+            return t;
+        }
+        b.tick();
+    }
+    b.core(false);
+    return -1;
+}
+
+void test_timeout_limit() {
+    KgParams p;
+    p.timeout = 20;
+    Bench b("timeout limit", p);
+    CHECK(b, abort_after(b, 0x10), 20);
+    for (uint32_t limit : {5u, 2u, 19u, 20u, 3u}) {
+        reg_write(b, kTimeoutLimit, limit);
+        CHECK(b, reg_read(b, kTimeoutLimit), limit);
+        CHECK(b, abort_after(b, 0x10), int(limit));
+    }
+    CHECK(b, reg_read(b, kMaxWait), 20);
+    for (uint32_t bad : {0u, 1u, 21u, 511u, 0x10000003u, 0xFFFFFFFFu}) {
+        reg_write(b, kTimeoutLimit, bad);
+        CHECK(b, reg_read(b, kTimeoutLimit), 3);
+    }
+    CHECK(b, abort_after(b, 0x10), 3);
+    // Changes while a request waits: write accepted in count cycle a, in force from a+2.
+    struct Change {
+        uint32_t before, after;
+        int accept_at;
+        int abort_at;
+    };
+    const Change changes[] = {
+        {20, 6, 8, 10},   // lowered below the count: the first cycle of the new limit
+        {20, 8, 2, 8},    // lowered above the count
+        {6, 15, 2, 15},   // raised
+        {6, 6, 2, 6},     // rewritten unchanged
+        {20, 10, 8, 10},  // lowered to the count reached in the first cycle of the new limit
+    };
+    for (const Change& change : changes) {
+        reg_write(b, kTimeoutLimit, change.before);
+        stuck_core(b, 0x20, 0xF, 0x1);
+        int aborted = -1;
+        for (int t = 0; t < 40 && aborted < 0; ++t) {
+            b.dbg(t == change.accept_at, b.regs(kTimeoutLimit), 0xF, change.after);
+            if (t == change.accept_at) CHECK(b, b.out().dbg_grant, 1);
+            if (b.out().core_grant) {
+                CHECK(b, b.out().mem_req, 0);
+                aborted = t;
+            }
+            b.tick();
+        }
+        b.core(false);
+        b.dbg(false);
+        b.tick();
+        b.tick();
+        CHECK(b, aborted, change.abort_at);
+        CHECK(b, reg_read(b, kTimeoutLimit), change.after);
+    }
+    // A bring-up access aborts at the limit too.
+    reg_write(b, kTimeoutLimit, 4);
+    b.in.mem_grant = false;
+    Response r = dbg_access(b, 0x30, 0x0, 0);
+    CHECK(b, r.resp, kRespTimeout);
+    CHECK(b, r.latency, 1 + 4 + 2);
+    b.reset();
+    CHECK(b, reg_read(b, kTimeoutLimit), 20);
+}
+
+// Event counters, each against its rule; clear with an event in the same cycle.
+void test_counters() {
+    KgParams p;
+    p.timeout = 6;
+    Bench b("event counters", p);
+    auto counts = [&]() {
+        std::vector<uint32_t> v;
+        for (uint8_t off = kCntCoreGrant; off <= kCntBlocked; ++off) v.push_back(reg_read(b, off));
+        return v;
+    };
+    core_granted(b, 0x10, 0xF);                 // grant
+    core_granted(b, 0x11, 0x6);                 // grant, blocked (ILLEGAL_BE write)
+    core_granted(b, b.alias_bit() | 1, 0x0);    // grant, ALIAS read: not blocked
+    core_granted(b, b.alias_bit() | 2, 0x3);    // grant, blocked (ALIAS write)
+    // Three pause cycles, then the grant.
+    b.in.mem_grant = false;
+    b.core(true, 0x12, 0x0);
+    for (int t = 0; t < 3; ++t) b.tick();
+    b.in.mem_grant = true;
+    b.tick();
+    b.core(false);
+    // An abort: 6 pause cycles, then the abort cycle (not a pause cycle).
+    CHECK(b, abort_after(b, 0x13), 6);
+    // A paused write changed to other data: the changed write is blocked (PROTOCOL).
+    b.core(true, 0x14, 0xF, 1);
+    b.tick();
+    b.core(true, 0x14, 0xF, 2);
+    b.in.mem_grant = true;
+    b.tick();
+    b.core(false);
+    // A bring-up RAM access and a refused one (not counted).
+    b.in.mem_grant = true;
+    dbg_access(b, 0x15, 0xF, 0);
+    dbg_access(b, 0x15, 0x6, 0);
+    std::vector<uint32_t> v = counts();
+    CHECK(b, v[0], 6);
+    CHECK(b, v[1], 3 + 6 + 1);
+    CHECK(b, v[2], 1);
+    CHECK(b, v[3], 1);
+    CHECK(b, v[4], 3);
+    // Clear with an event in the same cycle: the core granted in every cycle.
+    b.core(true, 0x20, 0x0);
+    b.dbg(true, b.regs(kCntCoreGrant), 0xF, 0);
+    b.tick();             // accept
+    b.dbg(false);
+    b.tick();             // slot cycle: clear, then this cycle's grant
+    b.core(false);
+    b.tick();
+    CHECK(b, reg_read(b, kCntCoreGrant), 1);
+    // Clear alone.
+    reg_write(b, kCntCorePause, 0);
+    CHECK(b, reg_read(b, kCntCorePause), 0);
+    // A pause in the slot cycle of the clear.
+    b.in.mem_grant = false;
+    b.dbg(true, b.regs(kCntCorePause), 0xF, 0);
+    b.tick();
+    b.dbg(false);
+    b.core(true, 0x21, 0x0);
+    b.tick();             // slot cycle, paused
+    b.in.mem_grant = true;
+    b.tick();
+    b.core(false);
+    CHECK(b, reg_read(b, kCntCorePause), 1);
+    b.reset();
+    v = counts();
+    for (uint32_t value : v) CHECK(b, value, 0);
+}
+
 }  // namespace
 
 int main() {
@@ -1432,6 +2078,16 @@ int main() {
     test_mask_write_timing();
     test_trace();
     test_fault_logger();
+    test_release11_registers();
+    test_windows();
+    test_window_lock();
+    test_window_timing();
+    test_watchpoints();
+    test_trace_filter();
+    for (int post : {0, 1, 7}) test_post_trigger(post);
+    test_post_trigger_control();
+    test_timeout_limit();
+    test_counters();
     std::printf("kite_guard model self-test: %d checks, %d failed\n", g_checks, g_failures);
     return g_failures == 0 ? 0 : 1;
 }

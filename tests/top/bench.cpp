@@ -86,7 +86,52 @@ Bench::Bench(const std::string& name, uint64_t seed, bool random_init)
     : params(harness_params()), model(params), mem(params, seed * 7919 + 1),
       shadow(ram_words(params)), core(new IdleCore()), name_(name),
       dut_(new Dut(seed, random_init)) {
+    reset_registers();
     sync_shadow();
+}
+
+void Bench::reset_registers() {
+    windows = WindowState();
+    timeout_limit = uint32_t(params.timeout);
+    limit_prev_ = timeout_limit;
+    reg_write_pending_ = false;
+}
+
+// The register rules of the specification for the registers the checks depend on.
+void Bench::apply_register_write(uint32_t offset, uint32_t wdata) {
+    const uint32_t bound_mask = (2u << ram_words_w(params)) - 1u;
+    if (offset == kRegTimeoutLimit) {
+        if (wdata >= 2 && wdata <= uint32_t(params.timeout)) timeout_limit = wdata;
+        return;
+    }
+    if (offset < kRegWinCtrl || offset >= kRegWinCtrl + 6) return;
+    const int n = int(offset - kRegWinCtrl) / 3;
+    if (windows.lock[n]) return;
+    switch ((offset - kRegWinCtrl) % 3) {
+    case 0:
+        windows.enable[n] = wdata & 1u;
+        windows.lock[n] = (wdata >> 1) & 1u;
+        break;
+    case 1: windows.base[n] = wdata & bound_mask; break;
+    default: windows.limit[n] = wdata & bound_mask; break;
+    }
+}
+
+void Bench::count_event(uint64_t at_cycle, int counter) {
+    ++events[counter];
+    if (on_event) on_event(at_cycle, counter);
+}
+
+void Bench::record_abort(const CycleRun& at) {
+    figures.abort_hist[at.run]++;
+    figures.abort_limit_hist[at.limit]++;
+    if (at.run == at.limit) {
+        ++figures.aborts_at_limit;
+    } else if (at.run > at.limit && at.limit != at.limit_prev && at.run - 1 < at.limit_prev) {
+        ++figures.aborts_at_lowered_limit;
+    } else {
+        ++figures.aborts_off_limit;
+    }
 }
 
 Bench::~Bench() = default;
@@ -187,9 +232,13 @@ bool Bench::check_requests(bool continuation) {
     }
     if (in.core_req && !continuation) {
         request_open_ = true;
+        request_window_ = !hold_break && !drop_pending_ && legal_enables(in.core_we) &&
+                          !is_aliased(params, in.core_addr) &&
+                          !protected_hit(params, in.core_addr, in.core_we, armed) &&
+                          window_hit(params, windows, in.core_addr, in.core_we);
         request_illegal_ = !legal_enables(in.core_we);
         request_code_ = (hold_break || drop_pending_) ? kFaultProtocol
-                                                      : classify_code(params, in.core_addr, in.core_we, armed);
+                                                      : classify_code(params, in.core_addr, in.core_we, armed, windows);
         if (window_of(params, in.core_addr) != 0) ++figures.core_class[kCorePeriph];
         else if (is_aliased(params, in.core_addr)) ++figures.core_class[kCoreAlias];
         else if (protected_hit(params, in.core_addr, in.core_we, armed)) ++figures.core_class[kCoreProtected];
@@ -197,6 +246,19 @@ bool Bench::check_requests(bool continuation) {
     }
     if (out.core_grant) {
         if (!request_open_) return fail("s_core_grant for a request that was already completed");
+        ObservedRecord rec;
+        rec.cycle = cycle;
+        rec.addr = in.core_addr;
+        rec.we = in.core_we;
+        rec.wdata = in.core_wdata;
+        rec.timed_out = !out.mem_req;
+        rec.code = request_code_ == kFaultNone && rec.timed_out ? kFaultTimeout : request_code_;
+        if (!rec.timed_out) count_event(cycle, kCntCoreGrant);
+        else count_event(cycle, kCntAbort);
+        if (rec.we != 0 && request_code_ >= kFaultProtocol && request_code_ <= kFaultProtected) {
+            count_event(cycle, kCntBlocked);
+        }
+        if (on_record) on_record(rec);
         const uint8_t want_we = request_code_ == kFaultNone ? in.core_we : 0;
         if (out.mem_req && out.mem_we != want_we) {
             std::snprintf(text, sizeof text,
@@ -205,6 +267,7 @@ bool Bench::check_requests(bool continuation) {
             return fail(text);
         }
         ++figures.code_completed[request_code_];
+        if (request_window_) ++figures.window_core_blocked;
         if (request_illegal_) {
             ++figures.illegal_completed;
             if (!out.mem_req || out.mem_we == 0) ++figures.illegal_blocked;
@@ -226,6 +289,20 @@ bool Bench::check_requests(bool continuation) {
                           out.dbg_rresp, want.resp);
             return fail(text);
         }
+        if (want.memory && cycle >= 2) {
+            ObservedRecord rec;
+            rec.cycle = cycle - 2;
+            rec.owner_dbg = true;
+            rec.addr = want.addr;
+            rec.we = want.we;
+            rec.wdata = want.wdata;
+            rec.timed_out = out.dbg_rresp == kRespTimeout;
+            rec.code = rec.timed_out ? kFaultTimeout : kFaultNone;
+            count_event(rec.cycle, kCntDbgAccess);
+            if (rec.timed_out) count_event(rec.cycle, kCntAbort);
+            if (on_record) on_record(rec);
+        }
+        if (want.window_write && out.dbg_rresp == kRespBlocked) ++figures.window_dbg_refused;
         if (want.illegal_ram) ++figures.dbg_illegal_answered;
         if (want.illegal_ram && out.dbg_rresp == kRespBlocked) ++figures.dbg_illegal_blocked;
         if (want.protected_write && out.dbg_rresp == kRespBlocked) ++figures.dbg_protected_blocked;
@@ -234,8 +311,20 @@ bool Bench::check_requests(bool continuation) {
         const uint32_t addr = in.dbg_addr & addr_mask(params);
         const uint8_t we = in.dbg_we & 0xF;
         DbgExpect want;
-        want.resp = expected_resp(params, addr, we, armed);
+        want.resp = expected_resp(params, addr, we, armed, windows);
         want.memory = window_of(params, addr) == 0 && want.resp == kRespOkay;
+        want.addr = addr;
+        want.we = we;
+        want.window_write = legal_enables(we) && !is_aliased(params, addr) &&
+                            !protected_hit(params, addr, we, armed) && window_hit(params, windows, addr, we);
+        want.wdata = in.dbg_wdata;
+        // A register write takes effect at the edge ending its slot cycle.
+        if (window_of(params, addr) == 7 && want.resp == kRespOkay && we == 0xF) {
+            reg_write_pending_ = true;
+            reg_write_cycle_ = cycle + 1;
+            reg_write_offset_ = addr & 0xFF;
+            reg_write_data_ = in.dbg_wdata;
+        }
         want.illegal_ram = window_of(params, addr) == 0 && !legal_enables(we);
         if (want.illegal_ram) ++figures.dbg_illegal_presented;
         const uint32_t window = window_of(params, addr);
@@ -330,14 +419,24 @@ bool Bench::step() {
         }
         if (out.mem_req && !legal_enables(out.mem_we)) ++figures.illegal_mem_cycles;
         if (out.core_pause) ++figures.core_pause_cycles;
-        run_history_.push_back(ungranted_run_);
+        if (compare_on_ && out.core_pause) count_event(cycle, kCntCorePause);
+        const CycleRun now{ungranted_run_, timeout_limit, limit_prev_};
+        run_history_.push_back(now);
+        // The watchdog rule on the harness's own count and limit: the port request is
+        // dropped once the count reaches the limit in force.
+        if (compare_on_ && out.mem_req && ungranted_run_ >= timeout_limit) {
+            char text[120];
+            std::snprintf(text, sizeof text, "m_mem_req high after %llu un-granted cycles, timeout limit %u",
+                          (unsigned long long)ungranted_run_, timeout_limit);
+            return fail(text);
+        }
         if (out.core_grant && !out.mem_req) {
             ++figures.core_aborts;
-            figures.abort_hist[ungranted_run_]++;
+            record_abort(now);
         }
         if (out.dbg_rvalid && out.dbg_rresp == kRespTimeout && run_history_.size() >= 3) {
             ++figures.dbg_aborts;
-            figures.abort_hist[run_history_[run_history_.size() - 3]]++;
+            record_abort(run_history_[run_history_.size() - 3]);
         }
         if (run_history_.size() > 16) run_history_.erase(run_history_.begin());
     }
@@ -364,7 +463,14 @@ bool Bench::step() {
     core_prev_.we = in.core_we;
     ungranted_run_ = (out.mem_req && !in.mem_grant) ? ungranted_run_ + 1 : 0;
     if (!rst && boot_done && arm_edge_ < 0) arm_edge_ = int64_t(cycle);
+    limit_prev_ = timeout_limit;
+    if (!rst && reg_write_pending_ && reg_write_cycle_ == cycle) {
+        apply_register_write(reg_write_offset_, reg_write_data_);
+        reg_write_pending_ = false;
+    }
     if (rst) {
+        reset_registers();
+        for (uint64_t& count : events) count = 0;
         arm_edge_ = -1;
         drop_pending_ = false;
         if (compare_on_ && request_open_ && request_illegal_) ++figures.illegal_abandoned;

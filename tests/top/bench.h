@@ -55,6 +55,27 @@ struct Figures {
     // data (a continuation).
     uint64_t core_write_data_breaks = 0;
     uint64_t core_read_data_changes = 0;
+    // Every abort against the run-time limit the harness tracks from its own register
+    // writes: at the limit in force, or in the first cycle of a limit lowered below the count.
+    uint64_t window_core_blocked = 0;    // completed core writes blocked by a window alone
+    uint64_t window_dbg_refused = 0;     // bring-up writes answered BLOCKED by a window alone
+    uint64_t aborts_at_limit = 0;
+    uint64_t aborts_at_lowered_limit = 0;
+    uint64_t aborts_off_limit = 0;
+    std::map<uint64_t, uint64_t> abort_limit_hist;   // limit in force at each abort
+};
+
+// A transaction record as the harness sees it from the ports (specification, Internal
+// buses): a core access completes with s_core_grant, a bring-up memory access two
+// cycles before its response.
+struct ObservedRecord {
+    uint64_t cycle = 0;
+    bool owner_dbg = false;
+    uint32_t addr = 0;
+    uint8_t we = 0;
+    uint32_t wdata = 0;
+    bool timed_out = false;
+    int code = 0;          // expected check code, TIMEOUT if aborted without one
 };
 
 enum CoreClass { kCoreRam, kCoreAlias, kCoreProtected, kCorePeriph };
@@ -77,6 +98,15 @@ public:
     Figures figures;
     // Optional override of the memory's grant: -1 keeps it, 0 or 1 forces it.
     std::function<int(const KgOutputs&)> grant_hook;
+    // The harness's own view of the release 1.1 registers it writes, in force in the
+    // current cycle: the write-protect windows and the timeout limit.
+    WindowState windows;
+    uint32_t timeout_limit = 0;
+    // Each record and each event-counter event, as the harness derives it from the ports;
+    // events[k] counts since the last reset (dbg events are seen two cycles late).
+    std::function<void(const ObservedRecord&)> on_record;
+    std::function<void(uint64_t cycle, int counter)> on_event;
+    uint64_t events[kCounters] = {};
     // Last cycle's inputs and outputs, for checks in a test.
     KgInputs in;
     KgOutputs out;
@@ -116,7 +146,25 @@ private:
         bool memory = false;       // passes its checks: OKAY, or TIMEOUT if aborted
         bool illegal_ram = false;
         bool protected_write = false;
+        uint32_t addr = 0;
+        uint8_t we = 0;
+        uint32_t wdata = 0;
+        bool window_write = false;
     };
+    struct CycleRun {
+        uint64_t run = 0;          // un-granted memory-port cycles before this one
+        uint32_t limit = 0;        // timeout limit in force
+        uint32_t limit_prev = 0;   // in the cycle before
+    };
+    void count_event(uint64_t at_cycle, int counter);
+    void record_abort(const CycleRun& at);
+    void apply_register_write(uint32_t offset, uint32_t wdata);
+    void reset_registers();
+    bool reg_write_pending_ = false;
+    uint64_t reg_write_cycle_ = 0;   // its slot cycle; in force from the next
+    uint32_t reg_write_offset_ = 0;
+    uint32_t reg_write_data_ = 0;
+    uint32_t limit_prev_ = 0;
     std::string name_;
     std::unique_ptr<Dut> dut_;
     bool compare_on_ = false;
@@ -125,13 +173,14 @@ private:
     bool leak_counted_ = false;    // the current core request already counted as leaked
     CoreRequest core_prev_;
     uint64_t ungranted_run_ = 0;
-    std::vector<uint64_t> run_history_;
+    std::vector<CycleRun> run_history_;
     std::string error_;
     int64_t arm_edge_ = -1;
     bool drop_pending_ = false;
     bool request_open_ = false;    // a core request that has not completed
     int request_code_ = 0;
     bool request_illegal_ = false;
+    bool request_window_ = false;  // the open request is blocked by a window alone
     std::deque<DbgExpect> dbg_expect_;
 };
 

@@ -32,6 +32,7 @@ constexpr int kFaultIllegalBe = 2;
 constexpr int kFaultAlias = 3;
 constexpr int kFaultProtected = 4;
 constexpr int kFaultTimeout = 5;
+constexpr int kFaultWatch = 6;
 
 constexpr int kRespOkay = 0;
 constexpr int kRespDecode = 1;
@@ -52,9 +53,44 @@ constexpr uint32_t kRegMaxWait = 0x09;
 constexpr uint32_t kRegFaultMask = 0x0A;
 constexpr uint32_t kRegTraceCtrl = 0x0B;
 constexpr uint32_t kRegCycle = 0x0C;
+constexpr uint32_t kRegConfig2 = 0x0D;
+constexpr uint32_t kRegTimeoutLimit = 0x0E;
+constexpr uint32_t kRegTraceCfg = 0x0F;
+constexpr uint32_t kRegWinCtrl = 0x10;      // window n: CTRL, BASE, LIMIT at 0x10 + 3n
+constexpr uint32_t kRegWinBase = 0x11;
+constexpr uint32_t kRegWinLimit = 0x12;
+constexpr uint32_t kRegWatchCtrl = 0x16;    // watchpoint n: CTRL, ADDR, AMASK, DATA, DMASK at 0x16 + 5n
+constexpr uint32_t kRegWatchAddr = 0x17;
+constexpr uint32_t kRegWatchAmask = 0x18;
+constexpr uint32_t kRegWatchData = 0x19;
+constexpr uint32_t kRegWatchDmask = 0x1A;
+constexpr uint32_t kRegWatchStatus = 0x20;
+constexpr uint32_t kRegCounter = 0x21;      // CNT_CORE_GRANT .. CNT_BLOCKED at 0x21 + k
+constexpr uint32_t kRegLastMapped = 0x25;
 constexpr uint32_t kRegTraceBase = 0x80;
-constexpr uint32_t kIdValue = 0x4B470100u;  // "KG", major version 1, minor 0
+constexpr uint32_t kIdValue = 0x4B470101u;  // "KG", major version 1, minor 1
+constexpr uint32_t kConfig2Value = 0x00050202u;
 constexpr uint32_t kFaultMaskReset = 0x3E;
+constexpr uint32_t kFaultMaskAll = 0x7E;    // bits 6:1, WATCH included
+
+// WATCHn_CTRL bits.
+constexpr uint32_t kWatchEnable = 1u << 0;
+constexpr uint32_t kWatchReads = 1u << 1;
+constexpr uint32_t kWatchWrites = 1u << 2;
+constexpr uint32_t kWatchCore = 1u << 3;
+constexpr uint32_t kWatchDbg = 1u << 4;
+
+// Event counters, in register order.
+enum Counter { kCntCoreGrant, kCntCorePause, kCntDbgAccess, kCntAbort, kCntBlocked, kCounters };
+
+// The write-protect windows as the harness tracks them from the register writes it
+// issues (specification, Write-protect windows); independent of the model.
+struct WindowState {
+    bool enable[2] = {false, false};
+    bool lock[2] = {false, false};
+    uint32_t base[2] = {0, 0};
+    uint32_t limit[2] = {0, 0};
+};
 
 class Rng {
 public:
@@ -132,31 +168,42 @@ inline bool protected_hit(const KgParams& params, uint32_t addr, uint8_t we, boo
     return in_ram_window(params, addr) && (we & 0xF) != 0 && armed &&
            ram_index(params, addr) < params.protect_top;
 }
+// A write into an enabled write-protect window (no arming needed).
+inline bool window_hit(const KgParams& params, const WindowState& windows, uint32_t addr, uint8_t we) {
+    if (!in_ram_window(params, addr) || (we & 0xF) == 0) return false;
+    const uint32_t index = ram_index(params, addr);
+    for (int n = 0; n < 2; ++n) {
+        if (windows.enable[n] && windows.base[n] <= index && index < windows.limit[n]) return true;
+    }
+    return false;
+}
 // Check code of a first-cycle request (specification, Request checks), without PROTOCOL.
-inline int classify_code(const KgParams& params, uint32_t addr, uint8_t we, bool armed) {
+inline int classify_code(const KgParams& params, uint32_t addr, uint8_t we, bool armed,
+                         const WindowState& windows = WindowState()) {
     if (!legal_enables(we)) return kFaultIllegalBe;
     if (is_aliased(params, addr)) return kFaultAlias;
-    if (protected_hit(params, addr, we, armed)) return kFaultProtected;
+    if (protected_hit(params, addr, we, armed) || window_hit(params, windows, addr, we)) return kFaultProtected;
     return kFaultNone;
 }
 
 // Bring-up response from the request alone (specification, bring-up request decision
 // table); a RAM-window request that passes its checks answers OKAY or, if aborted, TIMEOUT.
-inline int expected_resp(const KgParams& params, uint32_t addr, uint8_t we, bool armed) {
+inline int expected_resp(const KgParams& params, uint32_t addr, uint8_t we, bool armed,
+                         const WindowState& windows = WindowState()) {
     addr &= addr_mask(params);
     const uint32_t window = window_of(params, addr);
     if (window == 7) {
         if ((addr >> 8) & ((1u << (params.addr_w - 3 - 8)) - 1)) return kRespDecode;
         if (we != 0 && we != 0xF) return kRespBlocked;
         const uint32_t offset = addr & 0xFF;
-        if (offset <= kRegCycle) return kRespOkay;
+        if (offset <= kRegLastMapped) return kRespOkay;
         if (offset >= kRegTraceBase && offset < kRegTraceBase + 4u * params.trace_depth) return kRespOkay;
         return kRespDecode;
     }
     if (window != 0) return kRespDecode;
     if (!legal_enables(we)) return kRespBlocked;
     if (is_aliased(params, addr)) return kRespDecode;
-    if (protected_hit(params, addr, we, armed)) return kRespBlocked;
+    if (protected_hit(params, addr, we, armed) || window_hit(params, windows, addr, we)) return kRespBlocked;
     return kRespOkay;
 }
 

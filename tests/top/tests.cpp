@@ -286,6 +286,8 @@ std::function<bool(DbgAccess&)> random_dbg_source(const KgParams& params, uint64
             access.addr = reg_addr(params, rng->range(0, 0xFF));
             if (rng->chance(0.02)) access.addr |= 1u << 10;
             if ((access.addr & 0xFF) == kRegFaultMask) access.we = 0;
+            // The timeout limit stays at TIMEOUT here: the abort figure is at TIMEOUT.
+            if ((access.addr & 0xFF) == kRegTimeoutLimit) access.we = 0;
         }
         return true;
     };
@@ -337,6 +339,8 @@ void add_figures(Figures& sum, const Figures& run) {
     sum.dbg_trace_reads += run.dbg_trace_reads;
     sum.core_write_data_breaks += run.core_write_data_breaks;
     sum.core_read_data_changes += run.core_read_data_changes;
+    sum.window_core_blocked += run.window_core_blocked;
+    sum.window_dbg_refused += run.window_dbg_refused;
 }
 
 // Extra bring-up traffic for the small build: trace read-out and re-arm, drawn from a
@@ -358,6 +362,28 @@ std::function<bool(DbgAccess&)> with_trace_readout(const KgParams& params, uint6
             access.addr = reg_addr(params, kRegFaultStatus);
             access.we = 0xF;
             access.wdata = 0x3F;   // clear fault and sticky bits
+        }
+        return true;
+    };
+}
+
+// Write-protect window settings mixed into the random traffic: moves, enables and disables
+// of both windows, now and then a lock (until the next reset), from a generator of its own.
+std::function<bool(DbgAccess&)> with_window_writes(const KgParams& params, uint64_t seed,
+                                                   std::function<bool(DbgAccess&)> base) {
+    auto rng = std::make_shared<Rng>(seed);
+    return [rng, params, base](DbgAccess& access) {
+        if (!base(access)) return false;
+        if (rng->range(0, 99) >= 4) return true;
+        const uint32_t window = rng->range(0, 1);
+        const uint32_t reg = rng->range(0, 2);
+        access.addr = reg_addr(params, kRegWinCtrl + 3 * window + reg);
+        access.we = 0xF;
+        const uint32_t words = ram_words(params);
+        if (reg == 0) {
+            access.wdata = (rng->chance(0.6) ? 1u : 0u) | (rng->chance(0.03) ? 2u : 0u);
+        } else {
+            access.wdata = rng->range(0, words) | (rng->chance(0.1) ? (rng->u32() << 16) : 0u);
         }
         return true;
     };
@@ -398,6 +424,7 @@ bool random_core(const char* name, uint64_t total_requests, uint64_t min_cycles 
         if (trace_readout) {
             bench.dbg.source = with_trace_readout(bench.params, seed + 4242, bench.dbg.source);
         }
+        bench.dbg.source = with_window_writes(bench.params, seed + 5151, bench.dbg.source);
         const uint64_t want = total_requests / seeds.size() + 1;
         uint64_t boot_at = rng.range(100, 20000);
         // Protected writes after boot_done need the larger part of a short run.
@@ -518,6 +545,10 @@ bool random_core(const char* name, uint64_t total_requests, uint64_t min_cycles 
         figure("protected bring-up writes answered BLOCKED", double(sum.dbg_protected_blocked), "requests",
                sum.dbg_protected_blocked > 0);
     }
+    figure("core writes blocked by a window alone", double(sum.window_core_blocked), "requests",
+           sum.window_core_blocked > 0);
+    figure("bring-up writes refused by a window alone", double(sum.window_dbg_refused), "requests",
+           sum.window_dbg_refused > 0);
     const bool classes_ok = class_figures(sum, params);
     if (trace_readout) {
         figure("trace entry reads (min 1% of bring-up requests)", double(sum.dbg_trace_reads), "requests",
@@ -872,6 +903,9 @@ bool dbg_back_to_back() {
         source(access);
         access.gap = 0;
         if (window_of(bench.params, access.addr) == 7 && (access.addr & 0xFF) == kRegFaultStatus) access.we = 0;
+        // Responses are predicted at queueing: no window changes in between.
+        const uint32_t offset = access.addr & 0xFF;
+        if (window_of(bench.params, access.addr) == 7 && offset >= kRegWinCtrl && offset < kRegWinCtrl + 6) access.we = 0;
         const int want = expected_resp(bench.params, access.addr, access.we, false);
         const bool ram = want == kRespOkay && window_of(bench.params, access.addr) == 0;
         access.measure = ram;
@@ -1848,6 +1882,12 @@ bool regs_identity() {
         {kRegConfig1, uint32_t(params.timeout)},
         {kRegProtect, params.protect_top},
         {kRegFaultMask, kFaultMaskReset},
+        {kRegConfig2, kConfig2Value},
+        {kRegTimeoutLimit, uint32_t(params.timeout)},
+        {kRegTraceCfg, 0},
+        {kRegWinCtrl, 0},
+        {kRegWatchCtrl, 0},
+        {kRegWatchStatus, 0},
     };
     int bad = 0;
     for (const Want& want : wants) {
@@ -1934,6 +1974,950 @@ bool max_wait_clear_with_record() {
     return bench.check_shadow();
 }
 
+// ---------------------------------------------------------------------------
+// Release 1.1: write-protect windows, watchpoints, trace filter and post-trigger count,
+// run-time timeout limit, event counters. Expected values are the harness's own, from the
+// specification's rules; the model is compared with every output in every cycle as before.
+
+bool reg_write(Bench& bench, uint32_t offset, uint32_t value) {
+    int resp = -1;
+    bench.dbg.queue.push_back(dbg_access(reg_addr(bench.params, offset), 0xF, value,
+                                         [&resp](uint32_t, int rresp) { resp = rresp; }));
+    if (!drain_dbg(bench, 2000)) return false;
+    if (resp != kRespOkay) return bench.fail("register write not answered OKAY");
+    return true;
+}
+
+bool reg_read(Bench& bench, uint32_t offset, uint32_t& value) {
+    int resp = -1;
+    bench.dbg.queue.push_back(dbg_access(reg_addr(bench.params, offset), 0, 0, [&](uint32_t rdata, int rresp) {
+        resp = rresp;
+        value = rdata;
+    }));
+    if (!drain_dbg(bench, 2000)) return false;
+    if (resp != kRespOkay) return bench.fail("register read not answered OKAY");
+    return true;
+}
+
+bool expect_reg(Bench& bench, uint32_t offset, uint32_t want, const char* what) {
+    uint32_t value = 0;
+    if (!reg_read(bench, offset, value)) return false;
+    if (value == want) return true;
+    char text[160];
+    std::snprintf(text, sizeof text, "%s: register 0x%02x reads 0x%08x, expected 0x%08x", what, offset, value, want);
+    return bench.fail(text);
+}
+
+// One core access, held until granted; returns false on a bench failure.
+bool core_access(Bench& bench, DirectedCore* core, uint32_t addr, uint8_t we, uint32_t wdata) {
+    DirectedAccess access;
+    access.req = {true, addr, we, wdata};
+    core->queue.push_back(access);
+    return bench.run_until(2000, [&] { return core->empty(); }) && bench.run(1);
+}
+
+// Core and bring-up writes at each point of interest; afterwards each word holds the new
+// value exactly when the write was allowed by the harness's own window rule.
+struct WriteProbe {
+    uint32_t word;
+    bool dbg;
+    uint32_t value;
+    bool allowed;
+};
+
+bool probe_writes(Bench& bench, DirectedCore* core, const std::vector<uint32_t>& words, bool dbg,
+                  std::vector<WriteProbe>& probes) {
+    for (uint32_t word : words) {
+        const uint32_t value = 0x5EED0000u ^ (word * 2654435761u) ^ (dbg ? 0xFFu : 0u);
+        const bool allowed = classify_code(bench.params, word, 0xF, bench.expect_armed(), bench.windows) == kFaultNone;
+        if (dbg) {
+            int resp = -1;
+            bench.dbg.queue.push_back(dbg_access(word, 0xF, value, [&resp](uint32_t, int rresp) { resp = rresp; }));
+            if (!drain_dbg(bench)) return false;
+            if (resp != (allowed ? kRespOkay : kRespBlocked)) return bench.fail("bring-up write response against the window rule");
+        } else if (!core_access(bench, core, word, 0xF, value)) {
+            return false;
+        }
+        probes.push_back({word, dbg, value, allowed});
+        // A read of the same word is never affected.
+        if (!core_access(bench, core, word, 0x0, 0)) return false;
+    }
+    return true;
+}
+
+bool check_probes(Bench& bench, const std::vector<WriteProbe>& probes, const std::map<uint32_t, uint32_t>& before) {
+    std::map<uint32_t, uint32_t> want = before;
+    for (const WriteProbe& probe : probes) {
+        if (probe.allowed) want[probe.word] = probe.value;
+    }
+    for (const auto& word : want) {
+        if (bench.mem.read_word(word.first) != word.second) {
+            char text[120];
+            std::snprintf(text, sizeof text, "RAM word 0x%x is 0x%08x, expected 0x%08x by the window rule", word.first,
+                          bench.mem.read_word(word.first), word.second);
+            return bench.fail(text);
+        }
+    }
+    return bench.check_shadow();
+}
+
+// Window bounds (base, limit-1, limit), overlapping windows, an empty window and the top
+// word, core and bring-up writes.
+bool win_bounds() {
+    Bench bench("win_bounds", 101);
+    auto* core = new DirectedCore();
+    bench.core.reset(core);
+    if (!reset_for(bench, 2)) return false;
+    const uint32_t words = ram_words(bench.params);
+    const uint32_t base0 = words / 4, limit0 = words / 4 + 16;
+    const uint32_t base1 = words / 4 + 8, limit1 = words / 4 + 24;   // overlaps window 0
+    std::vector<uint32_t> points = {base0 - 1, base0, base0 + 1, base1 - 1, base1, limit0 - 1, limit0,
+                                    limit1 - 1, limit1, words - 1};
+    std::map<uint32_t, uint32_t> before;
+    for (uint32_t word : points) before[word] = bench.mem.read_word(word);
+    std::vector<WriteProbe> probes;
+    if (!reg_write(bench, kRegWinBase, base0) || !reg_write(bench, kRegWinLimit, limit0) ||
+        !reg_write(bench, kRegWinBase + 3, base1) || !reg_write(bench, kRegWinLimit + 3, limit1)) return false;
+    // Not enabled: all writes pass.
+    if (!probe_writes(bench, core, {base0, base1}, false, probes)) return false;
+    if (!reg_write(bench, kRegWinCtrl, 1) || !reg_write(bench, kRegWinCtrl + 3, 1)) return false;
+    if (!probe_writes(bench, core, points, false, probes) || !probe_writes(bench, core, points, true, probes)) return false;
+    // Window 0 alone; then window 1 empty (limit below base), then the top word only.
+    if (!reg_write(bench, kRegWinCtrl + 3, 0)) return false;
+    if (!probe_writes(bench, core, {base1, limit0 - 1, limit0, limit1 - 1}, false, probes)) return false;
+    if (!reg_write(bench, kRegWinBase + 3, limit1) || !reg_write(bench, kRegWinLimit + 3, base1) ||
+        !reg_write(bench, kRegWinCtrl + 3, 1)) return false;
+    if (!probe_writes(bench, core, {base1, limit1 - 1, limit1}, true, probes)) return false;
+    if (!reg_write(bench, kRegWinBase + 3, words - 1) || !reg_write(bench, kRegWinLimit + 3, words)) return false;
+    if (!expect_reg(bench, kRegWinLimit + 3, words, "WIN1_LIMIT of the top word")) return false;
+    if (!probe_writes(bench, core, {words - 2, words - 1}, false, probes)) return false;
+    if (!probe_writes(bench, core, {words - 1}, true, probes)) return false;
+    uint64_t blocked = 0;
+    for (const WriteProbe& probe : probes) blocked += probe.allowed ? 0 : 1;
+    if (blocked < 10 || blocked == probes.size()) return bench.fail("the probes did not mix blocked and allowed writes");
+    if (!bench.out.fault || bench.out.fault_code != kFaultProtected) return bench.fail("no PROTECTED fault from a window");
+    uint32_t info = 0, addr = 0;
+    if (!reg_read(bench, kRegFaultInfo, info) || !reg_read(bench, kRegFaultAddr, addr)) return false;
+    if ((info & 7) != kFaultProtected || ((info >> 3) & 1) != 0 || addr != base0) {
+        return bench.fail("first fault is not the core's PROTECTED write at the window base");
+    }
+    std::printf("  %zu writes probed, %llu blocked by a window\n", probes.size(), (unsigned long long)blocked);
+    return check_probes(bench, probes, before);
+}
+
+// Lock: registers read-only until reset; the locking write is performed in full.
+bool win_lock() {
+    Bench bench("win_lock", 102);
+    auto* core = new DirectedCore();
+    bench.core.reset(core);
+    if (!reset_for(bench, 2)) return false;
+    const uint32_t word = spare_word(bench.params);
+    std::vector<WriteProbe> probes;
+    std::map<uint32_t, uint32_t> before = {{word, bench.mem.read_word(word)}, {word + 1, bench.mem.read_word(word + 1)}};
+    if (!reg_write(bench, kRegWinBase + 3, word) || !reg_write(bench, kRegWinLimit + 3, word + 1) ||
+        !reg_write(bench, kRegWinCtrl + 3, 3)) return false;
+    if (!expect_reg(bench, kRegWinCtrl + 3, 3, "WIN1_CTRL after the locking write")) return false;
+    // Attempts to open the window: each ignored, answered OKAY.
+    if (!reg_write(bench, kRegWinCtrl + 3, 0) || !reg_write(bench, kRegWinBase + 3, 0) ||
+        !reg_write(bench, kRegWinLimit + 3, 0)) return false;
+    if (!expect_reg(bench, kRegWinCtrl + 3, 3, "WIN1_CTRL locked") ||
+        !expect_reg(bench, kRegWinBase + 3, word, "WIN1_BASE locked") ||
+        !expect_reg(bench, kRegWinLimit + 3, word + 1, "WIN1_LIMIT locked")) return false;
+    if (!probe_writes(bench, core, {word, word + 1}, false, probes) || !probe_writes(bench, core, {word}, true, probes)) return false;
+    if (probes[0].allowed) return bench.fail("the harness's window view lost the lock");
+    // Window 0 is not locked by it.
+    if (!reg_write(bench, kRegWinCtrl, 1) || !reg_write(bench, kRegWinCtrl, 0)) return false;
+    if (!expect_reg(bench, kRegWinCtrl, 0, "WIN0_CTRL is not locked")) return false;
+    if (!check_probes(bench, probes, before)) return false;
+    // Reset clears the lock and the window.
+    if (!reset_for(bench, 2)) return false;
+    if (!expect_reg(bench, kRegWinCtrl + 3, 0, "WIN1_CTRL after reset") ||
+        !expect_reg(bench, kRegWinBase + 3, 0, "WIN1_BASE after reset")) return false;
+    std::vector<WriteProbe> after;
+    std::map<uint32_t, uint32_t> now = {{word, bench.mem.read_word(word)}};
+    if (!probe_writes(bench, core, {word}, false, after)) return false;
+    if (!after[0].allowed) return bench.fail("the harness's window view kept the lock over reset");
+    if (!reg_write(bench, kRegWinCtrl + 3, 1) || !expect_reg(bench, kRegWinCtrl + 3, 1, "WIN1_CTRL writable after reset")) return false;
+    return check_probes(bench, after, now);
+}
+
+// A window enabled (or disabled) while a core write is paused: the write keeps the check
+// result of its first cycle.
+bool win_change_paused(const char* name, bool enable_during) {
+    Bench bench(name, enable_during ? 103 : 104);
+    auto* core = new DirectedCore();
+    bench.core.reset(core);
+    if (!reset_for(bench, 2)) return false;
+    const uint32_t word = spare_word(bench.params) + 2;
+    const uint32_t old_value = bench.mem.read_word(word);
+    if (!reg_write(bench, kRegWinBase, word) || !reg_write(bench, kRegWinLimit, word + 1)) return false;
+    if (!enable_during && !reg_write(bench, kRegWinCtrl, 1)) return false;
+    // The write waits 40 cycles; the window register write lands in the middle.
+    bench.mem.ram_timing.scripted = {40};
+    DirectedAccess write;
+    write.req = {true, word, 0xF, ~old_value};
+    core->queue.push_back(write);
+    if (!bench.run(5)) return false;
+    if (!bench.out.core_pause) return bench.fail("the core write is not paused");
+    if (!reg_write(bench, kRegWinCtrl, enable_during ? 1 : 0)) return false;
+    if (!bench.out.core_pause) return bench.fail("the core write was granted before the window change");
+    if (!bench.run_until(100, [&] { return core->empty(); }) || !bench.run(3)) return false;
+    const uint32_t want = enable_during ? ~old_value : old_value;
+    if (bench.mem.read_word(word) != want) {
+        return bench.fail(enable_during ? "a write first checked before the window was enabled did not land"
+                                        : "a blocked write landed after its window was disabled");
+    }
+    if (enable_during) {
+        if (bench.out.fault) return bench.fail("the paused write raised a fault");
+        // The same write again is a new request: blocked now.
+        if (!core_access(bench, core, word, 0xF, 0x12345678u)) return false;
+        if (bench.mem.read_word(word) != want) return bench.fail("a new write into the enabled window landed");
+    } else {
+        // The same write again is a new request: the window is off, it lands.
+        if (!core_access(bench, core, word, 0xF, 0x12345678u)) return false;
+        if (bench.mem.read_word(word) != 0x12345678u) return bench.fail("a new write after the window was disabled is missing");
+    }
+    if (!bench.out.fault || bench.out.fault_code != kFaultProtected) return bench.fail("no PROTECTED fault");
+    return bench.check_shadow();
+}
+
+// Windows with PROTECT_TOP armed: each protects on its own, a window needs no arming.
+bool win_protect_top() {
+    Bench bench("win_protect_top", 105);
+    auto* core = new DirectedCore();
+    bench.core.reset(core);
+    if (!reset_for(bench, 2)) return false;
+    const uint32_t top = bench.params.protect_top;
+    std::vector<uint32_t> points = {0, top - 1, top, top + 3, top + 4, top + 7, top + 8};
+    std::map<uint32_t, uint32_t> before;
+    for (uint32_t word : points) before[word] = bench.mem.read_word(word);
+    std::vector<WriteProbe> probes;
+    if (!reg_write(bench, kRegWinBase, top + 4) || !reg_write(bench, kRegWinLimit, top + 8) ||
+        !reg_write(bench, kRegWinCtrl, 1)) return false;
+    // Before boot_done: the window protects, PROTECT_TOP does not yet.
+    if (!probe_writes(bench, core, points, false, probes)) return false;
+    bench.boot_done = true;
+    if (!bench.run(5)) return false;
+    if (!bench.expect_armed()) return bench.fail("protection not armed");
+    if (!probe_writes(bench, core, points, false, probes) || !probe_writes(bench, core, points, true, probes)) return false;
+    // A window over the PROTECT_TOP region changes nothing there; disabled, PROTECT_TOP stays.
+    if (!reg_write(bench, kRegWinBase + 3, 0) || !reg_write(bench, kRegWinLimit + 3, top + 1) ||
+        !reg_write(bench, kRegWinCtrl + 3, 1) || !reg_write(bench, kRegWinCtrl, 0)) return false;
+    if (!probe_writes(bench, core, points, false, probes)) return false;
+    if (!reg_write(bench, kRegWinCtrl + 3, 0)) return false;
+    if (!probe_writes(bench, core, points, true, probes)) return false;
+    return check_probes(bench, probes, before);
+}
+
+// ---------------------------------------------------------------------------
+// Watchpoints.
+
+struct WatchSetting {
+    uint32_t ctrl = 0;
+    uint32_t addr = 0;
+    uint32_t amask = 0;
+    uint32_t data = 0;
+    uint32_t dmask = 0;
+};
+
+// The hit table of the specification (Watchpoints).
+bool watch_hits(const KgParams& params, const WatchSetting& watch, const ObservedRecord& rec) {
+    const bool write = rec.we != 0;
+    if (!(watch.ctrl & kWatchEnable)) return false;
+    if (!(write ? watch.ctrl & kWatchWrites : watch.ctrl & kWatchReads)) return false;
+    if (!(rec.owner_dbg ? watch.ctrl & kWatchDbg : watch.ctrl & kWatchCore)) return false;
+    if (((rec.addr ^ watch.addr) & watch.amask & addr_mask(params)) != 0) return false;
+    return watch.dmask == 0 || (write && ((rec.wdata ^ watch.data) & watch.dmask) == 0);
+}
+
+struct WatchRun {
+    Bench& bench;
+    DirectedCore* core;
+    WatchSetting watch[2];
+    uint32_t status = 0;         // expected WATCH_STATUS
+    uint64_t hit_records = 0;    // records with a hit
+    uint64_t code_and_hit = 0;   // of those, with a check code
+    std::vector<ObservedRecord> hits;
+    explicit WatchRun(Bench& b) : bench(b), core(new DirectedCore()) {
+        bench.core.reset(core);
+        bench.on_record = [this](const ObservedRecord& rec) {
+            bool any = false;
+            for (int n = 0; n < 2; ++n) {
+                if (watch_hits(bench.params, watch[n], rec)) {
+                    status |= 1u << n;
+                    any = true;
+                }
+            }
+            if (any) {
+                ++hit_records;
+                if (rec.code != kFaultNone) ++code_and_hit;
+                hits.push_back(rec);
+            }
+        };
+    }
+    bool program(int n, const WatchSetting& setting) {
+        watch[n] = WatchSetting();   // off while it is rewritten, as the registers are
+        const uint32_t base = kRegWatchCtrl + 5 * uint32_t(n);
+        if (!reg_write(bench, base, 0) || !reg_write(bench, base + 1, setting.addr) ||
+            !reg_write(bench, base + 2, setting.amask) || !reg_write(bench, base + 3, setting.data) ||
+            !reg_write(bench, base + 4, setting.dmask) || !reg_write(bench, base, setting.ctrl)) return false;
+        watch[n] = setting;
+        return true;
+    }
+    bool check_status(const char* what) {
+        if (!expect_reg(bench, kRegWatchStatus, status, what)) return false;
+        status = 0;
+        return reg_write(bench, kRegWatchStatus, 3);
+    }
+    bool traffic(uint32_t word) {
+        // Core and bring-up, read and write, matching and other data and addresses.
+        const uint32_t datas[] = {0x0000A5A5u, 0xFFFFA5A5u, 0x12345678u};
+        for (uint32_t addr : {word, word + 1, word ^ 0x10}) {
+            for (uint32_t data : datas) {
+                if (!core_access(bench, core, addr, 0xF, data) || !core_access(bench, core, addr, 0x0, data)) return false;
+                bench.dbg.queue.push_back(dbg_access(addr, 0x3, data));
+                bench.dbg.queue.push_back(dbg_access(addr, 0x0, data));
+                if (!drain_dbg(bench)) return false;
+            }
+        }
+        return bench.run(3);
+    }
+};
+
+// Each kind and owner on each watchpoint, address mask, data value and mask; hits masked
+// at reset (status only, no fault).
+bool watch_kinds() {
+    Bench bench("watch_kinds", 110);
+    if (!reset_for(bench, 2)) return false;
+    WatchRun run(bench);
+    const uint32_t word = dbg_word_lo(bench.params) + 8;
+    const uint32_t all = addr_mask(bench.params);
+    if (!expect_reg(bench, kRegFaultMask, kFaultMaskReset, "FAULT_MASK at reset, WATCH clear")) return false;
+    const uint32_t kinds[] = {kWatchReads, kWatchWrites, kWatchReads | kWatchWrites};
+    const uint32_t owners[] = {kWatchCore, kWatchDbg, kWatchCore | kWatchDbg};
+    int settings = 0;
+    for (int n = 0; n < 2; ++n) {
+        for (uint32_t kind : kinds) {
+            for (uint32_t owner : owners) {
+                WatchSetting setting;
+                setting.ctrl = kWatchEnable | kind | owner;
+                setting.addr = word;
+                setting.amask = all;
+                if (!run.program(n, setting) || !run.traffic(word) || !run.check_status("WATCH_STATUS, kind and owner")) return false;
+                ++settings;
+            }
+        }
+        // Address mask: low bits not compared, then AMASK zero (every address).
+        WatchSetting masked;
+        masked.ctrl = kWatchEnable | kWatchReads | kWatchWrites | kWatchCore | kWatchDbg;
+        masked.addr = word;
+        masked.amask = all & ~0xFu;
+        if (!run.program(n, masked) || !run.traffic(word) || !run.check_status("WATCH_STATUS, address mask")) return false;
+        masked.amask = 0;
+        if (!run.program(n, masked) || !run.traffic(word) || !run.check_status("WATCH_STATUS, AMASK zero")) return false;
+        // Data value and mask: the low half compared.
+        WatchSetting data = masked;
+        data.amask = all;
+        data.data = 0x0000A5A5u;
+        data.dmask = 0x0000FFFFu;
+        if (!run.program(n, data) || !run.traffic(word) || !run.check_status("WATCH_STATUS, data mask")) return false;
+        data.dmask = 0xFFFFFFFFu;
+        if (!run.program(n, data) || !run.traffic(word) || !run.check_status("WATCH_STATUS, full data")) return false;
+        // Disabled: no hit.
+        data.ctrl &= ~kWatchEnable;
+        if (!run.program(n, data) || !run.traffic(word) || !run.check_status("WATCH_STATUS, disabled")) return false;
+        settings += 5;
+    }
+    if (bench.out.fault) return bench.fail("a watchpoint hit was reported with FAULT_MASK bit 6 clear");
+    if (!expect_reg(bench, kRegFaultStatus, 0, "FAULT_STATUS after masked hits")) return false;
+    std::printf("  %d settings, %llu records with a hit\n", settings, (unsigned long long)run.hit_records);
+    if (run.hit_records < 50) return bench.fail("too few watchpoint hits");
+    return bench.check_shadow();
+}
+
+// A reported hit: fault WATCH, the trace frozen with the hit as its newest entry; hits
+// on both watchpoints in one record (one event); a hit on a record with a check code.
+bool watch_report(const char* name, Master master) {
+    Bench bench(name, master == Master::kCore ? 111 : 112);
+    if (!reset_for(bench, 2)) return false;
+    WatchRun run(bench);
+    const uint32_t word = dbg_word_lo(bench.params) + 9;
+    WatchSetting setting;
+    setting.ctrl = kWatchEnable | kWatchWrites | (master == Master::kCore ? kWatchCore : kWatchDbg);
+    setting.addr = word;
+    setting.amask = addr_mask(bench.params);
+    if (!run.program(0, setting) || !run.program(1, setting)) return false;
+    if (!reg_write(bench, kRegFaultMask, kFaultMaskAll) ||
+        !expect_reg(bench, kRegFaultMask, kFaultMaskAll, "FAULT_MASK with WATCH enabled")) return false;
+    if (!expect_reg(bench, kRegWatchCtrl, setting.ctrl, "WATCH0_CTRL") ||
+        !expect_reg(bench, kRegWatchAmask + 5, setting.amask, "WATCH1_AMASK")) return false;
+    if (!core_access(bench, run.core, word + 1, 0xF, 1) || !core_access(bench, run.core, word, 0x0, 0)) return false;
+    if (bench.out.fault) return bench.fail("a record without a hit raised a fault");
+    if (master == Master::kCore) {
+        if (!core_access(bench, run.core, word, 0xC, 0xBEEF0000u)) return false;
+    } else {
+        bench.dbg.queue.push_back(dbg_access(word, 0xC, 0xBEEF0000u));
+        if (!drain_dbg(bench)) return false;
+    }
+    if (!bench.run(3)) return false;
+    if (!bench.out.fault || bench.out.fault_code != kFaultWatch) return bench.fail("no WATCH fault from a reported hit");
+    if (!bench.out.trace_frozen) return bench.fail("a reported hit did not freeze the trace");
+    Readout readout;
+    queue_readout(bench, readout);
+    if (!drain_dbg(bench, 100000)) return false;
+    // The fault record names WATCH; the entry is the record itself, its code field NONE.
+    const uint32_t owner = master == Master::kDbg ? 1 : 0;
+    if ((readout.info & 7) != kFaultWatch || ((readout.info >> 3) & 1) != owner || readout.addr != word) {
+        return bench.fail("FAULT_INFO or FAULT_ADDR does not name the WATCH hit");
+    }
+    const uint32_t count = (readout.ctrl >> 8) & 0xFF;
+    if (!(readout.ctrl & 1) || count == 0) return bench.fail("trace not frozen by the hit");
+    const uint32_t* newest = &readout.trace[4 * (count - 1)];
+    if (newest[0] != (word | (owner << 31)) || newest[1] != 0xBEEF0000u || (newest[2] & 0x7F) != 0xC) {
+        return bench.fail("the newest trace entry is not the hit record");
+    }
+    if ((readout.count & 0xFFFF) != 1) return bench.fail("two watchpoints on one record gave more than one event");
+    if (((readout.info >> 4) & 0xF) != 0xC) return bench.fail("FAULT_INFO enables of the hit");
+    if (!run.check_status("WATCH_STATUS, both watchpoints")) return false;
+    if (run.hits.empty() || run.hits.back().addr != word) return bench.fail("the harness did not see the hit record");
+    // A hit on a record with a check code: two events, the check code first.
+    if (!reg_write(bench, kRegTraceCtrl, 1) || !reg_write(bench, kRegFaultStatus, 0x7F) ||
+        !reg_write(bench, kRegFaultCount, 0)) return false;
+    if (!core_access(bench, run.core, word, 0x6, 0x1)) return false;   // ILLEGAL_BE write
+    if (master == Master::kDbg) {
+        // The bring-up-only watch ignores the core record: one event.
+        if (!bench.run(3)) return false;
+        return expect_reg(bench, kRegFaultCount, 1, "FAULT_COUNT, core record, bring-up watch") &&
+               expect_reg(bench, kRegFaultStatus, 1u | (1u << kFaultIllegalBe), "FAULT_STATUS") && bench.check_shadow();
+    }
+    if (!bench.run(3)) return false;
+    if (!bench.out.fault || bench.out.fault_code != kFaultIllegalBe) return bench.fail("first fault is not the check code");
+    if (!expect_reg(bench, kRegFaultCount, 2, "FAULT_COUNT of a record with a check code and a hit") ||
+        !expect_reg(bench, kRegFaultStatus, 1u | (1u << kFaultIllegalBe) | (1u << kFaultWatch), "FAULT_STATUS, both codes")) return false;
+    if (run.code_and_hit != 1) return bench.fail("the harness did not see one hit with a check code");
+    return run.check_status("WATCH_STATUS, hit with a check code") && bench.check_shadow();
+}
+
+// ---------------------------------------------------------------------------
+// Trace capture filter and post-trigger count, against the harness's own trace: the
+// state rules of the specification (Trace) applied to the records seen at the ports.
+
+struct TraceShadow {
+    const KgParams& params;
+    uint32_t filter = 0;
+    uint32_t post = 0;
+    uint32_t mask = kFaultMaskReset;
+    WatchSetting watch[2];
+    enum State { kArmed, kPost, kFrozen } state = kArmed;
+    uint32_t left = 0;
+    std::deque<ObservedRecord> entries;
+    uint64_t reported = 0;     // reported fault events
+    explicit TraceShadow(const KgParams& p) : params(p) {}
+    bool hit(const ObservedRecord& rec) const {
+        return watch_hits(params, watch[0], rec) || watch_hits(params, watch[1], rec);
+    }
+    bool passes(const ObservedRecord& rec) const {
+        switch (filter & 3) {
+        case 0: return true;
+        case 1: return rec.we != 0;
+        case 2: return rec.code != kFaultNone || hit(rec);
+        default: return rec.owner_dbg == (((filter >> 2) & 1) != 0);
+        }
+    }
+    void store(const ObservedRecord& rec) {
+        entries.push_back(rec);
+        if (entries.size() > size_t(params.trace_depth)) entries.pop_front();
+    }
+    void take(const ObservedRecord& rec) {
+        const bool code_reported = rec.code != kFaultNone && ((mask >> rec.code) & 1);
+        const bool watch_reported = hit(rec) && ((mask >> kFaultWatch) & 1);
+        reported += (code_reported ? 1 : 0) + (watch_reported ? 1 : 0);
+        const bool trigger = code_reported || watch_reported;
+        if (state == kArmed) {
+            if (passes(rec) || trigger) store(rec);
+            if (trigger) {
+                state = post == 0 ? kFrozen : kPost;
+                left = post;
+            }
+        } else if (state == kPost && passes(rec)) {
+            store(rec);
+            if (--left == 0) state = kFrozen;
+        }
+    }
+    void rearm() {
+        entries.clear();
+        state = kArmed;
+    }
+    void freeze() { state = kFrozen; }
+};
+
+// Reads TRACE_CTRL and every entry, compares with the shadow (address, owner, timed-out
+// flag, data, enables and code of each entry).
+bool check_trace(Bench& bench, const TraceShadow& shadow, const char* what) {
+    Readout readout;
+    queue_readout(bench, readout);
+    if (!drain_dbg(bench, 100000)) return false;
+    char text[200];
+    const uint32_t count = (readout.ctrl >> 8) & 0xFF;
+    const uint32_t want_ctrl = (uint32_t(shadow.entries.size()) << 8) | (shadow.state == TraceShadow::kFrozen ? 1u : 0u) |
+                               (shadow.state == TraceShadow::kPost ? 2u : 0u);
+    if (readout.ctrl != want_ctrl) {
+        std::snprintf(text, sizeof text, "%s: TRACE_CTRL 0x%x, expected 0x%x", what, readout.ctrl, want_ctrl);
+        return bench.fail(text);
+    }
+    for (uint32_t i = 0; i < count; ++i) {
+        const ObservedRecord& rec = shadow.entries[i];
+        const uint32_t word0 = rec.addr | (uint32_t(rec.timed_out) << 30) | (uint32_t(rec.owner_dbg) << 31);
+        const uint32_t word2 = uint32_t(rec.we) | (uint32_t(rec.code) << 4);
+        if (readout.trace[4 * i] != word0 || readout.trace[4 * i + 1] != rec.wdata ||
+            (readout.trace[4 * i + 2] & 0x7F) != word2) {
+            std::snprintf(text, sizeof text, "%s: entry %u is %08x %08x %08x, expected %08x %08x ..%02x", what, i,
+                          readout.trace[4 * i], readout.trace[4 * i + 1], readout.trace[4 * i + 2], word0, rec.wdata, word2);
+            return bench.fail(text);
+        }
+    }
+    return true;
+}
+
+// Mixed traffic: core and bring-up reads and writes, check codes (ILLEGAL_BE, ALIAS), a
+// watched word; the records go to the shadow in cycle order.
+struct TraceRun {
+    Bench& bench;
+    DirectedCore* core;
+    TraceShadow shadow;
+    std::vector<ObservedRecord> pending;
+    Rng rng;
+    TraceRun(Bench& b, uint64_t seed) : bench(b), core(new DirectedCore()), shadow(b.params), rng(seed) {
+        bench.core.reset(core);
+        bench.on_record = [this](const ObservedRecord& rec) { pending.push_back(rec); };
+    }
+    void flush() {
+        std::stable_sort(pending.begin(), pending.end(),
+                         [](const ObservedRecord& a, const ObservedRecord& b) { return a.cycle < b.cycle; });
+        for (const ObservedRecord& rec : pending) shadow.take(rec);
+        pending.clear();
+    }
+    // A register write that acts on the trace, with the shadow's records of the cycles
+    // before it taken first.
+    bool control(uint32_t offset, uint32_t value) {
+        if (!reg_write(bench, offset, value)) return false;
+        flush();
+        if (offset == kRegTraceCtrl && (value & 1)) shadow.rearm();
+        if (offset == kRegTraceCtrl && (value & 2)) shadow.freeze();
+        if (offset == kRegTraceCfg) {
+            shadow.filter = value & 7;
+            shadow.post = (value >> 8) & uint32_t(bench.params.trace_depth - 1);
+        }
+        if (offset == kRegFaultMask) shadow.mask = value & kFaultMaskAll;
+        return true;
+    }
+    bool traffic(int accesses, bool faults) {
+        const uint32_t lo = dbg_word_lo(bench.params);
+        const uint32_t alias = 1u << ram_words_w(bench.params);
+        for (int i = 0; i < accesses; ++i) {
+            const uint32_t pick = rng.range(0, 99);
+            const uint32_t word = lo + rng.range(0, 15);
+            const uint8_t we = rng.chance(0.5) ? 0 : 0xF;
+            if (pick < 55) {
+                if (!core_access(bench, core, word, we, rng.u32())) return false;
+            } else if (pick < 85 || !faults) {
+                bench.dbg.queue.push_back(dbg_access(word, we, rng.u32()));
+                if (!drain_dbg(bench)) return false;
+            } else if (pick < 93) {
+                if (!core_access(bench, core, word, 0x6, rng.u32())) return false;
+            } else if (!core_access(bench, core, alias | word, 0x0, 0)) {
+                return false;
+            }
+        }
+        if (!bench.run(3)) return false;
+        flush();
+        return true;
+    }
+};
+
+// Each capture filter mode (faults masked so nothing triggers), then a trigger the filter
+// would drop.
+bool trace_filter_modes() {
+    Bench bench("trace_filter_modes", 120);
+    if (!reset_for(bench, 2)) return false;
+    TraceRun run(bench, 120);
+    // The watched word makes records that pass the faults filter without a code.
+    const uint32_t watched = dbg_word_lo(bench.params) + 3;
+    WatchSetting& watch = run.shadow.watch[0];
+    watch.ctrl = kWatchEnable | kWatchReads | kWatchWrites | kWatchCore | kWatchDbg;
+    watch.addr = watched;
+    watch.amask = addr_mask(bench.params);
+    if (!reg_write(bench, kRegWatchAddr, watched) || !reg_write(bench, kRegWatchAmask, watch.amask) ||
+        !reg_write(bench, kRegWatchCtrl, watch.ctrl)) return false;
+    if (!run.control(kRegFaultMask, 0)) return false;
+    const uint32_t modes[] = {0, 1, 2, 3, 3 | 4};
+    const char* names[] = {"all", "writes", "faults", "owner core", "owner bring-up"};
+    for (int m = 0; m < 5; ++m) {
+        if (!run.control(kRegTraceCfg, modes[m]) || !run.control(kRegTraceCtrl, 1)) return false;
+        if (!run.traffic(3 * bench.params.trace_depth, true)) return false;
+        char what[64];
+        std::snprintf(what, sizeof what, "filter %s", names[m]);
+        if (!check_trace(bench, run.shadow, what)) return false;
+        if (run.shadow.entries.empty() && m != 0) return bench.fail("a filter mode stored nothing");
+        std::printf("  filter %-15s %zu entries\n", names[m], run.shadow.entries.size());
+    }
+    // Filtered records are still faults: reported codes, the bring-up filter, core read of
+    // an aliased address as the trigger the filter would drop.
+    if (!run.control(kRegFaultMask, kFaultMaskReset) || !run.control(kRegTraceCtrl, 1) ||
+        !run.control(kRegFaultStatus, 0x7F)) return false;
+    if (!run.traffic(8, false)) return false;
+    const uint32_t alias = (1u << ram_words_w(bench.params)) | dbg_word_lo(bench.params);
+    if (!core_access(bench, run.core, alias, 0x0, 0) || !bench.run(3)) return false;
+    run.flush();
+    if (!bench.out.trace_frozen || !bench.out.fault || bench.out.fault_code != kFaultAlias) {
+        return bench.fail("the dropped trigger did not freeze the trace with ALIAS");
+    }
+    return check_trace(bench, run.shadow, "trigger the filter would drop") && bench.check_shadow();
+}
+
+// Post-trigger count N (0, 1, TRACE_DEPTH-1) with each filter; faults in the post-trigger
+// phase are logged and stored by the filter's rule, never a new trigger.
+bool trace_post_trigger(const char* name, uint32_t post) {
+    Bench bench(name, 121 + post);
+    if (!reset_for(bench, 2)) return false;
+    TraceRun run(bench, 121 + post);
+    const uint32_t filters[] = {0, 1, 3 | 4};
+    for (uint32_t filter : filters) {
+        if (!run.control(kRegTraceCfg, filter | (post << 8)) || !run.control(kRegTraceCtrl, 1) ||
+            !run.control(kRegFaultStatus, 0x7F) || !run.control(kRegFaultCount, 0)) return false;
+        if (!expect_reg(bench, kRegTraceCfg, filter | (post << 8), "TRACE_CFG read-back")) return false;
+        if (!run.traffic(10, false)) return false;
+        const uint64_t reported_before = run.shadow.reported;
+        // The trigger: an illegal store by the core.
+        if (!core_access(bench, run.core, dbg_word_lo(bench.params) + 1, 0x9, 0xABCDu) || !bench.run(2)) return false;
+        run.flush();
+        if (post > 0 && bench.out.trace_frozen) return bench.fail("frozen at the trigger with N above zero");
+        if (post > 0 && !check_trace(bench, run.shadow, "post-trigger phase")) return false;
+        // A later TRACE_CFG write does not change the phase in progress.
+        if (!reg_write(bench, kRegTraceCfg, filter)) return false;
+        // Enough traffic, with faults, to end the phase.
+        const int needed = int(post) * (filter == 0 ? 1 : 4) + 8;
+        if (!run.traffic(needed, true)) return false;
+        if (!bench.out.trace_frozen) return bench.fail("the trace did not freeze after N records");
+        if (!check_trace(bench, run.shadow, "after the post-trigger phase")) return false;
+        const uint64_t logged = run.shadow.reported - reported_before;
+        if (!expect_reg(bench, kRegFaultCount, uint32_t(std::min<uint64_t>(logged, 65535)), "FAULT_COUNT, faults after the trigger")) return false;
+        if (!expect_reg(bench, kRegFaultAddr, dbg_word_lo(bench.params) + 1, "FAULT_ADDR names the trigger")) return false;
+        run.control(kRegTraceCfg, filter | (post << 8));
+        std::printf("  filter %u, N %u: %zu entries, %llu faults logged\n", filter, post, run.shadow.entries.size(),
+                    (unsigned long long)logged);
+    }
+    return bench.check_shadow();
+}
+
+// Freeze-now and re-arm during the post-trigger count.
+bool trace_post_control() {
+    Bench bench("trace_post_control", 125);
+    if (!reset_for(bench, 2)) return false;
+    TraceRun run(bench, 125);
+    const uint32_t post = uint32_t(bench.params.trace_depth - 1);
+    if (!run.control(kRegTraceCfg, post << 8)) return false;
+    for (int round = 0; round < 2; ++round) {
+        if (!run.control(kRegTraceCtrl, 1) || !run.traffic(4, false)) return false;
+        const int after = std::min(3, int(post) - 1);
+        if (!core_access(bench, run.core, dbg_word_lo(bench.params), 0x5, 0) || !run.traffic(after, true)) return false;
+        if (!check_trace(bench, run.shadow, "in the post-trigger phase")) return false;
+        if (run.shadow.state != TraceShadow::kPost) return bench.fail("not in the post-trigger phase");
+        if (round == 0) {
+            if (!run.control(kRegTraceCtrl, 2) || !run.traffic(4, true)) return false;
+            if (!bench.out.trace_frozen) return bench.fail("freeze-now in the post-trigger phase did not freeze");
+            if (!check_trace(bench, run.shadow, "frozen by freeze-now")) return false;
+        } else {
+            if (!run.control(kRegTraceCtrl, 1)) return false;
+            if (bench.out.trace_frozen) return bench.fail("re-armed trace is frozen");
+            if (!run.traffic(4, false) || !check_trace(bench, run.shadow, "re-armed in the post-trigger phase")) return false;
+            // Armed again: the next fault starts a new phase.
+            if (!core_access(bench, run.core, dbg_word_lo(bench.params) + 2, 0x7, 0) || !run.traffic(2, false)) return false;
+            if (run.shadow.state != TraceShadow::kPost) return bench.fail("no new post-trigger phase after the re-arm");
+            if (!check_trace(bench, run.shadow, "second trigger after a re-arm")) return false;
+            // The count runs out: frozen with the last of the N as the newest entry.
+            if (!run.traffic(int(post) + 4, true)) return false;
+            if (!bench.out.trace_frozen) return bench.fail("the post-trigger count did not end in a freeze");
+            if (!check_trace(bench, run.shadow, "frozen at the end of the count")) return false;
+        }
+    }
+    return bench.check_shadow();
+}
+
+// ---------------------------------------------------------------------------
+// Run-time timeout limit.
+
+// A stuck core read and a stuck bring-up read, each aborted by the limit.
+bool stuck_pair(Bench& bench, DirectedCore* core, uint32_t periph, uint32_t word) {
+    DirectedAccess stalled;
+    stalled.req = {true, periph, 0, 0};
+    core->queue.push_back(stalled);
+    if (!bench.run_until(2000, [&] { return core->empty(); })) return false;
+    int resp = -1;
+    bench.dbg.queue.push_back(dbg_access(word, 0xF, 0x1, [&resp](uint32_t, int rresp) { resp = rresp; }));
+    if (!drain_dbg(bench) || !bench.run(2)) return false;
+    if (resp != kRespTimeout) return bench.fail("stuck bring-up write not answered TIMEOUT");
+    return true;
+}
+
+bool timeout_figure(const Figures& figures, const char* label, uint64_t want) {
+    const uint64_t total = figures.aborts_at_limit + figures.aborts_at_lowered_limit + figures.aborts_off_limit;
+    char name[96];
+    std::snprintf(name, sizeof name, "aborts at the programmed limit (%s, %llu)", label, (unsigned long long)total);
+    const bool pass = figures.aborts_off_limit == 0 && total > 0 && total == want;
+    figure(name, total ? 100.0 * double(total - figures.aborts_off_limit) / double(total) : 0.0, "%", pass);
+    return pass;
+}
+
+// Every abort at its programmed count over random legal values, both owners; each value
+// read back; the limit distinct values measured.
+bool timeout_programmed() {
+    Bench bench("timeout_programmed", 130);
+    auto* core = new DirectedCore();
+    bench.core.reset(core);
+    bench.mem.periph_timing.mode = GrantMode::kNever;
+    if (!reset_for(bench, 2)) return false;
+    const uint32_t periph = (4u << (bench.params.addr_w - 3)) | 9;
+    const uint32_t word = dbg_word_lo(bench.params) + 7;
+    bench.mem.stuck_words.insert(word);
+    const uint32_t timeout = uint32_t(bench.params.timeout);
+    Rng rng(130);
+    // Every legal value when there are at most 40, else both ends and random ones.
+    std::vector<uint32_t> values = {2, 3, timeout - 1, timeout};
+    if (timeout <= 41) {
+        values.clear();
+        for (uint32_t value = 2; value <= timeout; ++value) values.push_back(value);
+        for (size_t i = values.size() - 1; i > 0; --i) std::swap(values[i], values[rng.range(0, uint32_t(i))]);
+    }
+    while (values.size() < 40) values.push_back(rng.range(2, timeout));
+    for (uint32_t value : values) {
+        if (!reg_write(bench, kRegTimeoutLimit, value) || !expect_reg(bench, kRegTimeoutLimit, value, "TIMEOUT_LIMIT")) return false;
+        if (bench.timeout_limit != value) return bench.fail("the harness's limit differs from the write");
+        if (!stuck_pair(bench, core, periph, word)) return false;
+    }
+    // Reset returns the limit to TIMEOUT.
+    if (!reset_for(bench, 2) || !expect_reg(bench, kRegTimeoutLimit, timeout, "TIMEOUT_LIMIT after reset")) return false;
+    if (!stuck_pair(bench, core, periph, word)) return false;
+    std::printf("  %zu programmed limits, %zu distinct; %llu core and %llu bring-up aborts\n", values.size(),
+                bench.figures.abort_limit_hist.size(), (unsigned long long)bench.figures.core_aborts,
+                (unsigned long long)bench.figures.dbg_aborts);
+    figure("distinct programmed limits aborted at", double(bench.figures.abort_limit_hist.size()), "values",
+           bench.figures.abort_limit_hist.size() >= std::min<size_t>(20, timeout - 1));
+    return timeout_figure(bench.figures, "programmed", 2 * (values.size() + 1)) && bench.check_shadow();
+}
+
+// Writes outside 2..TIMEOUT are ignored (answered OKAY); the next abort keeps the limit.
+bool timeout_illegal_writes() {
+    Bench bench("timeout_illegal_writes", 131);
+    auto* core = new DirectedCore();
+    bench.core.reset(core);
+    bench.mem.periph_timing.mode = GrantMode::kNever;
+    if (!reset_for(bench, 2)) return false;
+    const uint32_t timeout = uint32_t(bench.params.timeout);
+    const uint32_t periph = (4u << (bench.params.addr_w - 3)) | 9;
+    const uint32_t word = dbg_word_lo(bench.params) + 7;
+    bench.mem.stuck_words.insert(word);
+    const uint32_t legal = timeout / 2 + 1;
+    if (!reg_write(bench, kRegTimeoutLimit, legal)) return false;
+    const uint32_t bad[] = {0, 1, timeout + 1, 511, 512, 0x10000000u | legal, 0x200u | 5u, 0xFFFFFFFFu};
+    for (uint32_t value : bad) {
+        if (!reg_write(bench, kRegTimeoutLimit, value) || !expect_reg(bench, kRegTimeoutLimit, legal, "TIMEOUT_LIMIT after an illegal write")) return false;
+    }
+    if (!stuck_pair(bench, core, periph, word)) return false;
+    if (bench.figures.abort_limit_hist.size() != 1 || bench.figures.abort_limit_hist.count(legal) != 1) {
+        return bench.fail("aborts not at the legal limit");
+    }
+    return timeout_figure(bench.figures, "after illegal writes", 2) && bench.check_shadow();
+}
+
+// The limit lowered below and above the count, and raised, while a request waits; the
+// abort cycle from the rule: the first cycle whose count reaches the limit of that cycle.
+bool timeout_change_waiting() {
+    Bench bench("timeout_change_waiting", 132);
+    auto* core = new DirectedCore();
+    bench.core.reset(core);
+    bench.mem.periph_timing.mode = GrantMode::kNever;
+    if (!reset_for(bench, 2)) return false;
+    const uint32_t timeout = uint32_t(bench.params.timeout);
+    const uint32_t periph = (4u << (bench.params.addr_w - 3)) | 9;
+    struct Change {
+        uint32_t before;
+        uint32_t after;
+        uint32_t write_at;   // count when the bring-up write is first presented
+    };
+    const uint32_t mid = timeout / 2;
+    const Change changes[] = {
+        {timeout, 4, mid},               // lowered below the count
+        {timeout, mid + 4, 2},           // lowered above the count
+        {mid, timeout, 2},               // raised
+        {timeout, mid + 2, mid},         // lowered to the count of its first cycle
+        {8, 3, 1},                       // lowered above the count, small
+    };
+    int case_index = 0;
+    for (const Change& change : changes) {
+        if (!reg_write(bench, kRegTimeoutLimit, change.before)) return false;
+        DirectedAccess stalled;
+        stalled.req = {true, periph, 0, 0};
+        core->queue.push_back(stalled);
+        // The count is k in the k-th un-granted cycle; the write presented in cycle
+        // write_at is accepted there, served in the next and in force from write_at + 2.
+        uint64_t count = 0;
+        int64_t abort_count = -1;
+        bool queued = false;
+        for (int i = 0; i < 3000 && abort_count < 0; ++i) {
+            // Queued now, the request is presented in the cycle whose count is write_at.
+            if (!queued && bench.out.mem_req && count == change.write_at) {
+                bench.dbg.queue.push_back(dbg_access(reg_addr(bench.params, kRegTimeoutLimit), 0xF, change.after));
+                queued = true;
+            }
+            if (!bench.step()) return false;
+            if (bench.in.core_req && bench.out.core_grant && !bench.out.mem_req) abort_count = int64_t(count);
+            count = bench.out.mem_req && !bench.in.mem_grant ? count + 1 : 0;
+        }
+        if (!drain_dbg(bench) || !bench.run(3)) return false;
+        const uint64_t in_force = change.write_at + 2;
+        uint64_t want = change.before;
+        if (change.before > in_force) want = std::max<uint64_t>(change.after, in_force);
+        char text[160];
+        std::snprintf(text, sizeof text, "limit %u -> %u written at count %u: abort at count %lld, expected %llu",
+                      change.before, change.after, change.write_at, (long long)abort_count, (unsigned long long)want);
+        std::printf("  %s\n", text);
+        if (abort_count != int64_t(want)) return bench.fail(text);
+        if (!expect_reg(bench, kRegTimeoutLimit, change.after, "TIMEOUT_LIMIT after the change")) return false;
+        ++case_index;
+    }
+    if (bench.figures.aborts_at_lowered_limit < 1) return bench.fail("no abort in the first cycle of a lowered limit");
+    return timeout_figure(bench.figures, "changed while waiting", uint64_t(case_index)) && bench.check_shadow();
+}
+
+// ---------------------------------------------------------------------------
+// Event counters: each against the harness's own count of its events (from the ports)
+// and, every cycle, against the model; clears, some with an event in the clear cycle.
+
+bool counters_random(const char* name, uint64_t seed) {
+    Bench bench(name, seed);
+    Rng rng(seed);
+    RandomCoreConfig config;
+    config.p_violate = 0.02;
+    config.p_data_change = 0.02;
+    config.ram_lo_word = dbg_word_lo(bench.params) - ram_words(bench.params) / 16;
+    config.ram_hi_word = dbg_word_lo(bench.params) - 1;
+    bench.core.reset(new RandomCore(bench.params, config, seed));
+    bench.mem.garbage_grant = true;
+    bench.mem.stuck_words.insert(dbg_word_hi(bench.params));
+    bench.mem.periph_timing.mode = GrantMode::kRandom;
+    bench.mem.periph_timing.latency_hi = 6;
+    if (!reset_for(bench, 2)) return false;
+    // Events per cycle, from the bench's port observation.
+    std::map<uint64_t, uint64_t> log;
+    bench.on_event = [&log](uint64_t at, int counter) { log[at] += uint64_t(1) << (8 * counter); };
+    uint64_t cleared_from[kCounters] = {};
+    for (uint64_t& c : cleared_from) c = bench.cycle;
+    auto count_since = [&](int counter, uint64_t from, uint64_t to) {
+        uint64_t total = 0;
+        for (auto it = log.lower_bound(from); it != log.end() && it->first <= to; ++it) total += (it->second >> (8 * counter)) & 0xFF;
+        return total;
+    };
+    struct Pending {
+        int counter;
+        bool write;
+        uint64_t accept = 0;
+    };
+    std::deque<Pending> pending;
+    uint64_t reads = 0, clears = 0, clears_with_event = 0, mismatches = 0;
+    uint64_t seen[kCounters] = {};
+    std::string first_mismatch;
+    auto traffic = random_dbg_source(bench.params, seed + 1);
+    bench.dbg.source = [&](DbgAccess& access) {
+        if (!traffic(access)) return false;
+        const uint32_t off = access.addr & 0xFF;
+        // No window and no limit change: the counters here are about events.
+        if (window_of(bench.params, access.addr) == 7 && off >= kRegTimeoutLimit && off <= kRegLastMapped) access.we = 0;
+        // Every counter access is one of the tracked ones below.
+        if (window_of(bench.params, access.addr) == 7 && off >= kRegCounter && off < kRegCounter + kCounters) {
+            access.addr = reg_addr(bench.params, kRegId);
+        }
+        if (rng.chance(0.3)) {
+            const int counter = int(rng.range(0, kCounters - 1));
+            const bool write = rng.chance(0.15);
+            access.addr = reg_addr(bench.params, kRegCounter + uint32_t(counter));
+            access.we = write ? 0xF : 0;
+            access.wdata = rng.u32();
+            pending.push_back(Pending{counter, write, 0});
+            access.done = [&, counter, write](uint32_t rdata, int rresp) {
+                Pending p = pending.front();
+                pending.pop_front();
+                if (rresp != kRespOkay) { ++mismatches; return; }
+                if (write) {
+                    ++clears;
+                    cleared_from[counter] = p.accept + 1;
+                    if (count_since(counter, p.accept + 1, p.accept + 1)) ++clears_with_event;
+                } else {
+                    ++reads;
+                    const uint64_t want = std::min<uint64_t>(count_since(counter, cleared_from[counter], p.accept), 0xFFFFFFFFull);
+                    seen[counter] += want ? 1 : 0;
+                    if (rdata != want) {
+                        ++mismatches;
+                        if (first_mismatch.empty()) {
+                            char text[120];
+                            std::snprintf(text, sizeof text, "counter %d read at cycle %llu: 0x%x, harness count %llu", counter,
+                                          (unsigned long long)p.accept, rdata, (unsigned long long)want);
+                            first_mismatch = text;
+                        }
+                    }
+                }
+            };
+        }
+        return true;
+    };
+    // Accept cycles in order, for the pending reads and clears of counter offsets.
+    std::deque<uint64_t> accepts;
+    const uint64_t cycles = 60000;
+    for (uint64_t i = 0; i < cycles; ++i) {
+        if (i % 3000 == 0) {
+            RegionTiming ram;
+            switch (rng.range(0, 3)) {
+            case 0: ram.latency = 0; break;
+            case 1: ram.latency = 2; break;
+            default: ram.mode = GrantMode::kRandom; ram.latency_lo = 0; ram.latency_hi = 4;
+            }
+            bench.mem.ram_timing = ram;
+        }
+        if (!bench.step()) return false;
+        if (bench.in.dbg_req && bench.out.dbg_grant && window_of(bench.params, bench.in.dbg_addr & addr_mask(bench.params)) == 7) {
+            const uint32_t off = bench.in.dbg_addr & 0xFF;
+            const uint32_t middle = (bench.in.dbg_addr >> 8) & ((1u << (bench.params.addr_w - 3 - 8)) - 1u);
+            if (off >= kRegCounter && off < kRegCounter + kCounters && middle == 0) {
+                // Match the accept with the oldest pending counter access without one.
+                for (Pending& p : pending) {
+                    if (p.accept == 0) {
+                        p.accept = bench.cycle - 1;
+                        break;
+                    }
+                }
+            }
+        }
+    }
+    bench.dbg.source = nullptr;
+    bench.mem.stuck_words.clear();
+    if (!drain_dbg(bench, 5000) || !bench.run(5)) return false;
+    if (!first_mismatch.empty()) std::printf("  first mismatch: %s\n", first_mismatch.c_str());
+    static const char* kNames[] = {"CNT_CORE_GRANT", "CNT_CORE_PAUSE", "CNT_DBG_ACCESS", "CNT_ABORT", "CNT_BLOCKED"};
+    bool ok = true;
+    for (int k = 0; k < kCounters; ++k) {
+        char label[96];
+        std::snprintf(label, sizeof label, "%s reads with a nonzero harness count", kNames[k]);
+        figure(label, double(seen[k]), "reads", seen[k] > 0);
+        ok = ok && seen[k] > 0;
+        std::printf("  %s: %llu events counted by the harness\n", kNames[k], (unsigned long long)bench.events[k]);
+    }
+    figure("counter reads equal to the harness's count", reads ? 100.0 * double(reads - std::min(reads, mismatches)) / double(reads) : 0.0,
+           "%", reads > 0 && mismatches == 0);
+    figure("counter clears with an event in the clear cycle", double(clears_with_event), "clears", clears_with_event > 0);
+    std::printf("  %llu reads, %llu clears\n", (unsigned long long)reads, (unsigned long long)clears);
+    return ok && mismatches == 0 && clears_with_event > 0 && bench.check_shadow();
+}
+
 struct TestCase {
     const char* name;
     std::function<bool()> run;
@@ -2005,6 +2989,24 @@ std::vector<TestCase> all_tests() {
         {"random_small", [] { return random_core("random_small", 50000, 20000, true); }, kBuildSmall},
         // Cases added for the mutant table.
         {"max_wait_clear_with_record", [] { return max_wait_clear_with_record(); }, kBuildDefault},
+        // Release 1.1.
+        {"win_bounds", [] { return win_bounds(); }, kBuildDefault | kBuildSmall},
+        {"win_lock", [] { return win_lock(); }, kBuildDefault},
+        {"win_enabled_while_paused", [] { return win_change_paused("win_enabled_while_paused", true); }, kBuildDefault},
+        {"win_disabled_while_paused", [] { return win_change_paused("win_disabled_while_paused", false); }, kBuildDefault},
+        {"win_protect_top", [] { return win_protect_top(); }, kBuildProtect | kBuildSmall},
+        {"watch_kinds", [] { return watch_kinds(); }, kBuildDefault | kBuildSmall},
+        {"watch_report_core", [] { return watch_report("watch_report_core", Master::kCore); }, kBuildDefault},
+        {"watch_report_dbg", [] { return watch_report("watch_report_dbg", Master::kDbg); }, kBuildDefault},
+        {"trace_filter_modes", [] { return trace_filter_modes(); }, kBuildDefault | kBuildSmall},
+        {"trace_post_0", [] { return trace_post_trigger("trace_post_0", 0); }, kBuildDefault | kBuildSmall},
+        {"trace_post_1", [] { return trace_post_trigger("trace_post_1", 1); }, kBuildDefault | kBuildSmall},
+        {"trace_post_depth_m1", [] { return trace_post_trigger("trace_post_depth_m1", uint32_t(harness_params().trace_depth - 1)); }, kBuildDefault | kBuildSmall},
+        {"trace_post_control", [] { return trace_post_control(); }, kBuildDefault | kBuildSmall},
+        {"timeout_programmed", [] { return timeout_programmed(); }, kBuildDefault | kBuildSmall},
+        {"timeout_illegal_writes", [] { return timeout_illegal_writes(); }, kBuildDefault | kBuildSmall},
+        {"timeout_change_waiting", [] { return timeout_change_waiting(); }, kBuildDefault | kBuildSmall},
+        {"counters_random", [] { return counters_random("counters_random", 140); }, kBuildDefault | kBuildSmall},
     };
     return tests;
 }
