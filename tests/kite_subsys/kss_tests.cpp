@@ -1,0 +1,905 @@
+// System tests of kite_subsys: every test runs the design against the composed model in
+// every cycle, and checks its own end results from independent expectations (std::gcd, the
+// harness's event log, the bench's error counts, the guard's limit).
+#include <chrono>
+#include <cstdio>
+#include <cstring>
+#include <fstream>
+#include <functional>
+#include <map>
+#include <numeric>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "kss_bench.h"
+#include "ks_code.h"
+#include "verilated.h"
+
+#ifndef KSS_CASES_DIR
+#define KSS_CASES_DIR "tests/cases"
+#endif
+#ifndef KSS_TEST_DIR
+#define KSS_TEST_DIR "tests/kite_subsys"
+#endif
+
+namespace kss {
+namespace {
+
+int g_figure_failures = 0;
+
+void figure(const char* name, double value, const char* target, bool pass) {
+    std::printf("FIGURE %-62s %12.0f %-14s %s\n", name, value, target, pass ? "PASS" : "FAIL");
+    if (!pass) ++g_figure_failures;
+}
+
+// Memory map of the GCD routine (the listing's header).
+constexpr uint32_t kTableBase = 0x1000;
+constexpr uint32_t kResultBase = 0x1800;
+constexpr uint32_t kChecksumAddr = 0x17FC;
+constexpr uint32_t kDoneAddr = 0x17F8;
+constexpr uint32_t kGuardRegWindow = 7u << 27;
+constexpr uint32_t kGuardId = 0x4B470101u;
+constexpr uint32_t kVectorWord = 0x3C >> 2;
+
+std::vector<std::pair<uint32_t, uint32_t>> load_pairs() {
+    std::vector<std::pair<uint32_t, uint32_t>> pairs;
+    std::ifstream file(std::string(KSS_CASES_DIR) + "/gcd_pairs.txt");
+    std::string line;
+    while (std::getline(file, line)) {
+        if (line.empty() || line[0] == '#') continue;
+        std::istringstream fields(line);
+        uint32_t first = 0, second = 0;
+        if (fields >> first >> second) pairs.emplace_back(first, second);
+    }
+    return pairs;
+}
+
+struct Image {
+    uint32_t entry = 0;
+    std::vector<std::pair<uint32_t, uint32_t>> pairs;
+    std::map<uint32_t, uint32_t> words;   // byte address -> value
+};
+
+bool make_image(Image& image, bool with_handler) {
+    const tb::Listing gcd = tb::load_listing(std::string(KSS_CASES_DIR) + "/gcd.lst");
+    image.pairs = load_pairs();
+    if (gcd.words.empty() || image.pairs.empty()) return false;
+    image.words = gcd.words;
+    image.entry = gcd.entry;
+    if (with_handler) {
+        const tb::Listing handler = tb::load_listing(std::string(KSS_TEST_DIR) + "/kss_handler.lst");
+        if (handler.words.empty()) return false;
+        for (const auto& word : handler.words) image.words[word.first] = word.second;
+        image.entry = handler.entry;
+    }
+    image.words[kTableBase] = uint32_t(image.pairs.size());
+    for (size_t i = 0; i < image.pairs.size(); ++i) {
+        image.words[kTableBase + 4 + 8 * uint32_t(i)] = image.pairs[i].first;
+        image.words[kTableBase + 8 + 8 * uint32_t(i)] = image.pairs[i].second;
+    }
+    image.words[kDoneAddr] = 0;
+    return true;
+}
+
+std::vector<std::pair<uint32_t, std::vector<uint32_t>>> runs_of(const Image& image) {
+    std::vector<std::pair<uint32_t, std::vector<uint32_t>>> runs;
+    uint32_t next = ~0u;
+    for (const auto& entry : image.words) {
+        if (entry.first != next) runs.push_back({entry.first >> 2, {}});
+        runs.back().second.push_back(entry.second);
+        next = entry.first + 4;
+    }
+    return runs;
+}
+
+// Results against std::gcd, independently of the models and the design.
+bool check_gcd(Bench& bench, const Image& image) {
+    for (CoreSlot* slot : {&bench.primary, &bench.shadow}) {
+        auto* core = dynamic_cast<tb::GcdCore*>(slot->driver.get());
+        if (core && !core->iss.error().empty()) return bench.fail("GCD core: " + core->iss.error());
+    }
+    if (bench.ram_data(kDoneAddr) != 1) return bench.fail("GCD routine did not finish");
+    uint32_t checksum = 0;
+    for (size_t i = 0; i < image.pairs.size(); ++i) {
+        const uint32_t in_a = image.pairs[i].first, in_b = image.pairs[i].second;
+        const uint32_t divisor = std::gcd(in_a, in_b);
+        const uint32_t base = kResultBase + 12 * static_cast<uint32_t>(i);
+        const uint32_t want[3] = {divisor, ((divisor & 0xFFFF) << 16) | (in_a & 0xFFFF),
+                                  ((divisor & 0xFF) << 24) | ((in_a & 0xFF) << 16) | ((in_b & 0xFF) << 8) |
+                                      ((divisor >> 8) & 0xFF)};
+        for (int word = 0; word < 3; ++word) {
+            if (bench.ram_data(base + 4 * word) != want[word]) {
+                char text[120];
+                std::snprintf(text, sizeof text, "GCD result of pair %zu word %d: 0x%08x, expected 0x%08x", i, word,
+                              bench.ram_data(base + 4 * word), want[word]);
+                return bench.fail(text);
+            }
+        }
+        checksum += (divisor & 0xFF) + (divisor & 0xFFFF) + uint32_t(int32_t(int16_t(in_a & 0xFFFF))) +
+                    uint32_t(int32_t(int8_t(in_a & 0xFF))) + divisor;
+    }
+    if (bench.ram_data(kChecksumAddr) != checksum) return bench.fail("GCD read-back checksum differs");
+    return true;
+}
+
+void gcd_cores(Bench& bench, uint32_t entry) {
+    bench.primary.driver.reset(new tb::GcdCore(entry));
+    bench.shadow.driver.reset(new tb::GcdCore(entry));
+}
+
+bool start_and_init(Bench& bench) {
+    if (!bench.start()) return false;
+    return bench.run_until(20000, [&] { return bench.seen.init_done; }, "init_done");
+}
+
+void backdoor_load(Bench& bench, const Image& image) {
+    for (const auto& word : image.words) bench.load_word((word.first >> 2) & (bench.ram.words() - 1), word.second);
+}
+
+bool wait_done(Bench& bench, uint64_t limit = 3000000) {
+    return bench.run_until(limit, [&] {
+        if (bench.ram_data(kDoneAddr) == 1) return true;
+        auto* core = dynamic_cast<tb::GcdCore*>(bench.primary.driver.get());
+        return core && !core->iss.error().empty();
+    }, "the GCD routine's done flag");
+}
+
+// One core access through a directed driver on both cores (the shadow DELAY cycles later):
+// the read data of its data phase and the cycles it was paused.
+struct AccessResult {
+    uint32_t rdata = 0;
+    uint64_t pauses = 0;
+    uint64_t grant_cycle = 0;   // cycles from its first cycle to its grant
+};
+
+bool core_access(Bench& bench, uint32_t byte_addr, uint8_t we, uint32_t wdata, AccessResult* result,
+                 uint64_t limit = 2000) {
+    auto* primary = dynamic_cast<tb::DirectedCore*>(bench.primary.driver.get());
+    if (!primary) return bench.fail("core_access needs directed cores");
+    tb::DirectedAccess access;
+    access.req.valid = true;
+    access.req.addr = byte_addr >> 2;
+    access.req.we = we;
+    access.req.wdata = wdata;
+    primary->queue.push_back(access);
+    bench.shadow_later([&bench, access] {
+        auto* shadow = dynamic_cast<tb::DirectedCore*>(bench.shadow.driver.get());
+        if (shadow) shadow->queue.push_back(access);
+    });
+    const uint64_t done_before = primary->completed;
+    uint64_t first = bench.cycle, pauses = 0, grant_cycle = 0;
+    bool granted = false;
+    for (uint64_t i = 0; i < limit && !granted; ++i) {
+        if (!bench.step()) return false;
+        if (bench.seen.core_pause) ++pauses;
+        if (primary->completed != done_before) {
+            granted = true;
+            grant_cycle = bench.cycle - 1 - first;
+        }
+    }
+    if (!granted) return bench.fail("core access not granted");
+    if (!bench.step()) return false;   // its data phase
+    if (result) {
+        result->rdata = primary->last_rdata;
+        result->pauses = pauses;
+        result->grant_cycle = grant_cycle;
+    }
+    return bench.run(bench.params.delay + 2);
+}
+
+void directed_cores(Bench& bench) {
+    bench.set_cores([] { return new tb::DirectedCore(); });
+}
+
+bool read_reg(Bench& bench, uint32_t byte_addr, uint32_t* value, uint64_t* pauses = nullptr) {
+    AccessResult result;
+    if (!core_access(bench, byte_addr, 0, 0, &result)) return false;
+    *value = result.rdata;
+    if (pauses) *pauses = result.pauses;
+    return true;
+}
+
+bool write_reg(Bench& bench, uint32_t byte_addr, uint32_t value, uint8_t we = 0xF) {
+    return core_access(bench, byte_addr, we, value, nullptr);
+}
+
+bool expect(Bench& bench, const char* what, uint32_t got, uint32_t want) {
+    if (got == want) return true;
+    char text[160];
+    std::snprintf(text, sizeof text, "%s: 0x%08x, expected 0x%08x", what, got, want);
+    return bench.fail(text);
+}
+
+// Host answers against the log of the guard's answers (the model's), in order.
+bool host_answers(Bench& bench, const std::vector<int>& scans, const std::vector<bool>& stream,
+                  std::vector<uint32_t>* values) {
+    for (size_t i = 0; i < scans.size(); ++i) {
+        const jtag::Captured cap = stream[i] ? jtag::decode_stream(bench.host.result(scans[i]))
+                                             : jtag::decode_access(bench.host.result(scans[i]));
+        if (cap.state != jtag::kAccDone || cap.overrun) return bench.fail("host capture not DONE or overrun");
+        if (values) values->push_back(cap.data);
+    }
+    return true;
+}
+
+// ---- (1) loader holds the core, loads GCD through STREAM, reads it back, releases ----
+bool jtag_load_gcd() {
+    Bench bench("jtag_load_gcd", 11);
+    Image image;
+    if (!make_image(image, false)) return bench.fail("cannot read the GCD listing or its pairs");
+    gcd_cores(bench, image.entry);
+    bench.ram.mode = ks::GrantMode::kRandom;
+    bench.ram.latency_lo = 0;
+    bench.ram.latency_hi = 1;
+    if (!bench.start()) return false;
+    Loader loader{bench.host};
+    loader.sysctl(true, false);
+    if (!bench.run_host()) return false;
+    if (!bench.run_until(20000, [&] { return bench.seen.init_done; }, "init_done")) return false;
+    if (!bench.run(10)) return false;
+    if (!bench.seen.core_rst) return bench.fail("core not held by the loader's request after init");
+    uint64_t requests_while_held = 0;
+    bench.after_edge = [&] {
+        if (bench.seen.core_rst && bench.core_req.valid) ++requests_while_held;
+    };
+    const auto runs = runs_of(image);
+    for (const auto& run : runs) loader.write(run.first, run.second);
+    if (!bench.run_host()) return false;
+    std::vector<std::vector<int>> read_scans;
+    for (const auto& run : runs) read_scans.push_back(loader.read(run.first, run.second.size()));
+    const int status_scan = loader.status();
+    const int held_scan = loader.sysctl(false, false);
+    if (!bench.run_host()) return false;
+    uint64_t words = 0;
+    for (size_t r = 0; r < runs.size(); ++r) {
+        for (size_t i = 0; i < runs[r].second.size(); ++i) {
+            const bool stream = i + 1 < runs[r].second.size();
+            const jtag::Captured cap = stream ? jtag::decode_stream(bench.host.result(read_scans[r][i]))
+                                              : jtag::decode_access(bench.host.result(read_scans[r][i]));
+            if (cap.state != jtag::kAccDone || cap.resp != jtag::kRespOkay || cap.overrun ||
+                cap.data != runs[r].second[i]) {
+                char text[160];
+                std::snprintf(text, sizeof text, "read-back of word 0x%x: state %u resp %u data 0x%08x, loaded 0x%08x",
+                              runs[r].first + unsigned(i), cap.state, cap.resp, cap.data, runs[r].second[i]);
+                return bench.fail(text);
+            }
+            if (bench.ram_data((runs[r].first + uint32_t(i)) << 2) != runs[r].second[i]) {
+                return bench.fail("loaded word not in the RAM banks");
+            }
+            ++words;
+        }
+    }
+    const uint32_t status = static_cast<uint32_t>(bench.host.result(status_scan));
+    const jtag::StatusBits bits = jtag::decode_status(status & 0xFFFFFFu);
+    if (bits.overrun || bits.error) return bench.fail("loader STATUS shows an overrun or an error");
+    const uint32_t held = static_cast<uint32_t>(bench.host.result(held_scan));
+    if ((held & 1u) != 1u) return bench.fail("SYSCTL does not capture the request as set");
+    if (((held >> 8) & 1u) != 1u) return bench.fail("SYSCTL sys_status bit 0 (core in reset) not set while held");
+    if (((status >> 24) & 1u) != 1u) return bench.fail("STATUS sys_status bit 0 (core in reset) not set while held");
+    // Release: the core runs from reset.
+    loader.sysctl(false, true);
+    if (!bench.run_host()) return false;
+    bench.after_edge = nullptr;
+    if (!bench.run_until(200, [&] { return !bench.seen.core_rst; }, "core_rst to fall after the release")) return false;
+    if (!wait_done(bench)) return false;
+    if (!check_gcd(bench, image)) return false;
+    // Results read back by the host.
+    const auto result_scans = loader.read(kResultBase >> 2, 3 * image.pairs.size());
+    if (!bench.run_host()) return false;
+    for (size_t i = 0; i < result_scans.size(); ++i) {
+        const bool stream = i + 1 < result_scans.size();
+        const jtag::Captured cap = stream ? jtag::decode_stream(bench.host.result(result_scans[i]))
+                                          : jtag::decode_access(bench.host.result(result_scans[i]));
+        if (cap.state != jtag::kAccDone || cap.data != bench.ram_data(kResultBase + 4 * uint32_t(i))) {
+            return bench.fail("host read of a GCD result differs from the RAM");
+        }
+    }
+    figure("words loaded through STREAM and read back equal, core held", double(words), "all", true);
+    figure("core requests while held in reset", double(requests_while_held), "0", requests_while_held == 0);
+    figure("GCD results after the release (std::gcd)", double(image.pairs.size()), "pairs", true);
+    std::printf("  compared cycles %llu\n", (unsigned long long)bench.figures.compared_cycles);
+    return !bench.failed();
+}
+
+// ---- (2) GCD with the host reading the guard's registers and trace under full core load ----
+bool gcd_host_trace() {
+    Bench bench("gcd_host_trace", 12);
+    Image image;
+    if (!make_image(image, false)) return bench.fail("cannot read the GCD listing or its pairs");
+    gcd_cores(bench, image.entry);
+    if (!start_and_init(bench)) return false;
+    backdoor_load(bench, image);
+    Loader loader{bench.host};
+    std::vector<uint32_t> offsets;
+    for (uint32_t offset = tb::kRegId; offset <= tb::kRegLastMapped; ++offset) offsets.push_back(offset);
+    for (uint32_t entry = 0; entry < 32; ++entry) offsets.push_back(tb::kRegTraceBase + entry);
+    uint64_t reads = 0, core_request_cycles = 0, run_cycles = 0;
+    std::vector<int> scans;
+    std::vector<bool> stream;
+    bench.after_edge = [&] {
+        ++run_cycles;
+        if (bench.core_req.valid) ++core_request_cycles;
+    };
+    const size_t answers_before = bench.dbg_answers.size();
+    bool done = false;
+    size_t next = 0;
+    while (!done && !bench.failed()) {
+        // One ACCESS read per register, collected by the next scan.
+        const uint32_t offset = offsets[next % offsets.size()];
+        ++next;
+        scans.push_back(loader.access(jtag::kOpRead, kGuardRegWindow | offset, 0));
+        stream.push_back(false);
+        if (!bench.run_host()) return false;
+        ++reads;
+        done = bench.ram_data(kDoneAddr) == 1;
+        if (next > 4000) return bench.fail("GCD did not finish under the host's reads");
+    }
+    scans.push_back(loader.poll());
+    stream.push_back(false);
+    if (!bench.run_host()) return false;
+    bench.after_edge = nullptr;
+    if (!check_gcd(bench, image)) return false;
+    // The capture of scan k is the answer of the read launched by scan k-1.
+    std::vector<uint32_t> values;
+    std::vector<int> answer_scans(scans.begin() + 1, scans.end());
+    std::vector<bool> answer_stream(stream.begin() + 1, stream.end());
+    if (!host_answers(bench, answer_scans, answer_stream, &values)) return false;
+    const size_t answers = bench.dbg_answers.size() - answers_before;
+    if (answers != values.size()) return bench.fail("host answers and bring-up responses differ in number");
+    uint64_t matched = 0;
+    for (size_t i = 0; i < values.size(); ++i) {
+        if (values[i] != bench.dbg_answers[answers_before + i].rdata) return bench.fail("host read differs from the guard's answer");
+        ++matched;
+        if (offsets[i % offsets.size()] == tb::kRegId && values[i] != kGuardId) return bench.fail("guard ID read through the loader");
+    }
+    const double load = run_cycles ? double(core_request_cycles) / double(run_cycles) : 0;
+    figure("guard register and trace reads through the loader, all as answered", double(matched), "all",
+           matched == reads);
+    figure("core request cycles per cycle while the host reads (percent)", 100.0 * load, ">= 95", load >= 0.95);
+    return !bench.failed();
+}
+
+// ---- (3) external interrupts served by the handler at the Plasma vector ----
+struct LineLog {
+    bool active = false, fetched = false;
+    uint64_t rise = 0, fetch = 0;
+};
+
+bool irq_handler() {
+    Bench bench("irq_handler", 13);
+    Image image;
+    if (!make_image(image, true)) return bench.fail("cannot read the handler or GCD listings");
+    gcd_cores(bench, image.entry);
+    bench.sys.wait_lo = 0;
+    bench.sys.wait_hi = 3;
+    bench.ram.mode = ks::GrantMode::kRandom;
+    bench.ram.latency_lo = 0;
+    bench.ram.latency_hi = 1;
+    if (!start_and_init(bench)) return false;
+    backdoor_load(bench, image);
+    tb::Rng rng(1301);
+    const int lines = bench.params.mon_lines();
+    const int ext_watched = lines - 4;
+    uint32_t mask = 0;
+    LineLog log[8];
+    bool previous[8] = {};
+    uint64_t answered = 0, sum = 0, served = 0, line_count[8] = {};
+    uint32_t max_latency = 0, min_latency = 0xFFFFFFFFu, last = 0;
+    bool raising = true;
+    uint64_t core_irq_rises = 0;
+    bool last_irq = false;
+    bench.on_cycle = [&] {
+        if (!raising) return;
+        for (int i = 0; i < bench.params.ext_irq_w; ++i) {
+            if (!((bench.ext_irq >> i) & 1) && rng.chance(1.0 / 400)) bench.ext_irq |= 1u << i;
+        }
+    };
+    bench.after_edge = [&] {
+        // The harness's own event log, from what it drives and what the core does.
+        const uint64_t now = bench.cycle - 1;
+        const tb::CoreRequest& req = bench.core_req;
+        const bool granted = req.valid && bench.seen.core_grant;
+        if (granted && req.we == 0xF && req.addr == (kPlasmaMaskByte >> 2)) mask = req.wdata;
+        const bool fetch = granted && req.we == 0 && req.addr == kVectorWord;
+        for (int line = 4; line < lines; ++line) {
+            const int ext = line - 4;
+            const bool high = ((bench.want.mon_lines >> line) & 1) != 0;
+            const bool own = ((bench.seen_ext >> ext) & 1) && ((mask >> (8 + ext)) & 1);
+            if (high != own) bench.fail("the harness's masked line differs from the model's");
+            LineLog& entry = log[line];
+            if (own && !previous[line]) entry = {true, false, now, 0};
+            if (!own && previous[line]) {
+                if (entry.fetched) ++served;
+                entry.active = false;
+            }
+            previous[line] = own;
+            if (entry.active && !entry.fetched && fetch && now - entry.rise >= 1) {
+                const uint32_t latency = static_cast<uint32_t>(now - entry.rise);
+                entry.fetched = true;
+                entry.fetch = now;
+                ++answered;
+                sum += latency;
+                ++line_count[line];
+                max_latency = std::max(max_latency, latency);
+                min_latency = std::min(min_latency, latency);
+                last = latency;
+            }
+        }
+        if (bench.seen.core_irq && !last_irq) ++core_irq_rises;
+        last_irq = bench.seen.core_irq;
+        (void)ext_watched;
+    };
+    if (!wait_done(bench, 6000000)) return false;
+    raising = false;
+    if (!bench.run_until(5000, [&] { return bench.ext_irq == 0; }, "the last interrupts to be served")) return false;
+    if (!bench.run(200)) return false;
+    if (!check_gcd(bench, image)) return false;
+    // The monitor's registers, read by the core, against the log.
+    bench.on_cycle = nullptr;
+    bench.after_edge = nullptr;
+    directed_cores(bench);
+    if (!bench.run(bench.params.delay + 4)) return false;
+    uint32_t count = 0, total = 0, max_reg = 0, min_reg = 0, last_reg = 0;
+    const uint32_t base = slot_byte(kSlotIrqmon, 0);
+    if (!read_reg(bench, base + ki::kOffCount, &count)) return false;
+    if (!read_reg(bench, base + ki::kOffSum, &total)) return false;
+    if (!read_reg(bench, base + ki::kOffMax, &max_reg)) return false;
+    if (!read_reg(bench, base + ki::kOffMin, &min_reg)) return false;
+    if (!read_reg(bench, base + ki::kOffLast, &last_reg)) return false;
+    bool lines_ok = true;
+    for (int line = 4; line < lines; ++line) {
+        uint32_t value = 0;
+        if (!read_reg(bench, base + ki::off_line_count(line), &value)) return false;
+        lines_ok &= value == line_count[line];
+    }
+    std::printf("  %llu interrupts answered, %llu served, %llu core_irq rises; latency min %u max %u\n",
+                (unsigned long long)answered, (unsigned long long)served, (unsigned long long)core_irq_rises,
+                min_latency, max_latency);
+    figure("irqmon COUNT equals the harness's event log", double(count), "= log", count == answered && answered > 20);
+    figure("irqmon SUM of latencies equals the event log", double(total), "= log", total == sum);
+    figure("irqmon MAX latency equals the event log", double(max_reg), "= log", max_reg == max_latency);
+    figure("irqmon MIN latency equals the event log", double(min_reg), "= log", min_reg == min_latency);
+    figure("irqmon LAST latency equals the event log", double(last_reg), "= log", last_reg == last);
+    figure("irqmon per-line counts equal the event log", double(lines - 4), "lines", lines_ok);
+    return !bench.failed();
+}
+
+// ---- (4) RAM errors while the core runs; a double-bit error through the controller ----
+bool ram_errors() {
+    Bench bench("ram_errors", 14);
+    Image image;
+    if (!make_image(image, false)) return bench.fail("cannot read the GCD listing or its pairs");
+    gcd_cores(bench, image.entry);
+    bench.ram.mode = ks::GrantMode::kRandom;
+    bench.ram.latency_lo = 0;
+    bench.ram.latency_hi = 1;
+    if (!start_and_init(bench)) return false;
+    backdoor_load(bench, image);
+    tb::Rng rng(1401);
+    uint64_t flips = 0;
+    auto flip_one = [&](uint32_t avoid) {
+        const uint32_t word = rng.range(0x400 >> 2, 0x1900 >> 2);
+        const int lane = static_cast<int>(rng.range(0, 3));
+        if (word == avoid || bench.lane_errors(word, lane) != 0) return;
+        bench.ram.flip(word, lane, static_cast<uint16_t>(1u << rng.range(0, 12)));
+        ++flips;
+    };
+    for (int i = 0; i < 60; ++i) flip_one(~0u);
+    bench.on_cycle = [&] {
+        if (rng.chance(0.003)) flip_one(bench.seen.ram_req ? 0xFFFFFFFFu : 0xFFFFFFFFu);
+    };
+    if (!wait_done(bench)) return false;
+    bench.on_cycle = nullptr;
+    if (!check_gcd(bench, image)) return false;
+    directed_cores(bench);
+    if (!bench.run(bench.params.delay + 4)) return false;
+    // The scrubber corrects what the core did not read; the counts are read once no lane
+    // holds an error, so no count changes during the reads.
+    auto error_lanes = [&] {
+        uint64_t lanes = 0;
+        for (uint32_t word = 0; word < bench.ram.words(); ++word) {
+            for (int lane = 0; lane < ks::kLanes; ++lane) lanes += bench.lane_errors(word, lane) != 0;
+        }
+        return lanes;
+    };
+    if (!bench.run_until(200000, [&] { return bench.cycle % 64 == 0 && error_lanes() == 0; }, "the scrubber to correct every lane")) return false;
+    if (!bench.run(16)) return false;
+    uint32_t ce_count = 0, ue_count = 0, status = 0;
+    const uint64_t ce_before = bench.ce_expected;
+    if (!read_reg(bench, slot_byte(kSlotScrub, ks::kRegCeCount), &ce_count)) return false;
+    if (!read_reg(bench, slot_byte(kSlotScrub, ks::kRegUeCount), &ue_count)) return false;
+    if (bench.ce_expected != ce_before) return bench.fail("single-bit errors still read during the count reads");
+    figure("single-bit errors injected while the core runs", double(flips), "> 0", flips > 0);
+    figure("CE_COUNT against the bench's count of single-bit errors read", double(ce_count), "= bench",
+           ce_count == uint32_t(ce_before) && ce_before > 0);
+    figure("UE_COUNT with single-bit errors only", double(ue_count), "0", ue_count == 0);
+    // A double-bit error, unmasked at the controller: IRQ_STATUS bit 1 and core_irq.
+    if (!write_reg(bench, kPlasmaMaskByte, 1u << kIrqScrubUe)) return false;
+    const uint32_t victim = 0x1F00 >> 2;
+    bench.load_word(victim, 0x12345678u);
+    bench.ram.flip(victim, 2, 0x0005);
+    uint64_t irq_cycle = 0;
+    const uint64_t before = bench.cycle;
+    bench.after_edge = [&] {
+        if (bench.seen.core_irq && irq_cycle == 0) irq_cycle = bench.cycle;
+    };
+    AccessResult read_result;
+    if (!core_access(bench, victim << 2, 0, 0, &read_result)) return false;
+    if (!bench.run(20)) return false;
+    bench.after_edge = nullptr;
+    if (!read_reg(bench, kPlasmaStatusByte, &status)) return false;
+    figure("double-bit error raises core_irq through the controller", irq_cycle ? double(irq_cycle - before) : -1,
+           "raised", irq_cycle != 0);
+    figure("IRQ_STATUS scrub uncorrectable bit", double((status >> kIrqScrubUe) & 1u), "1",
+           ((status >> kIrqScrubUe) & 1u) == 1);
+    return !bench.failed();
+}
+
+// ---- (5) a flipped shadow output flagged by the lockstep within its bound ----
+bool lockstep_flip() {
+    Image image;
+    bool ok = true;
+    uint64_t clean_cycles = 0, flagged = 0, max_delay = 0;
+    const int fields = 4;
+    for (int field = 0; field < fields && ok; ++field) {
+        Bench bench("lockstep_flip", 15 + field);
+        if (!make_image(image, false)) return bench.fail("cannot read the GCD listing or its pairs");
+        gcd_cores(bench, image.entry);
+        if (!start_and_init(bench)) return false;
+        backdoor_load(bench, image);
+        tb::Rng rng(1501 + field);
+        const uint64_t flip_at = bench.cycle + 100 + rng.range(0, 1500);
+        uint64_t flipped_cycle = 0, error_cycle = 0;
+        bench.on_cycle = [&] {
+            if (flipped_cycle || bench.cycle < flip_at) return;
+            // The flip goes on a compared field of a cycle in which it is compared.
+            tb::CoreRequest shd = bench.shadow.request(false);
+            if (!shd.valid) return;
+            if (field == 1 || field == 2) {
+                if (field == 2 && shd.we == 0) return;
+            }
+            switch (field) {
+            case 0: bench.shadow_flip.addr = 1u << rng.range(0, 29); break;
+            case 1: bench.shadow_flip.we = 1u << rng.range(0, 3); break;
+            case 2: bench.shadow_flip.wdata = 1u << rng.range(0, 31); break;
+            default: bench.shadow_flip.req = true; break;
+            }
+            flipped_cycle = bench.cycle;
+        };
+        bench.after_edge = [&] {
+            if (!flipped_cycle && bench.seen.error_p == bench.seen.error_n) bench.fail("false alarm on a clean run");
+            if (!flipped_cycle) ++clean_cycles;
+            if (flipped_cycle && !error_cycle && bench.seen.error_p == bench.seen.error_n) error_cycle = bench.cycle;
+        };
+        if (!bench.run_until(40000, [&] { return error_cycle != 0 && bench.cycle > error_cycle + 10; },
+                             "the lockstep error after the flip")) {
+            ok = false;
+            break;
+        }
+        const uint64_t delay = error_cycle - flipped_cycle;
+        max_delay = std::max(max_delay, delay);
+        ++flagged;
+        ok &= !bench.failed();
+    }
+    figure("flipped shadow outputs flagged on the two-rail pair", double(flagged), "4 of 4", flagged == 4);
+    figure("cycles from the flipped output to the pair equal, worst", double(max_delay), "<= 2", max_delay <= 2);
+    figure("false alarms over the clean cycles before the flips", double(clean_cycles), "0 alarms", ok);
+    return ok;
+}
+
+// ---- (6) stuck peripheral on m_sys_*, (7) stuck APB completer ----
+bool stuck_target(bool apb_slot) {
+    Bench bench(apb_slot ? "apb_stuck" : "sys_stuck", apb_slot ? 17 : 16);
+    directed_cores(bench);
+    if (!start_and_init(bench)) return false;
+    const uint32_t target = apb_slot ? slot_byte(kSlotExt, 0x40) : 0x30000100u;
+    uint64_t exact = 0, tried = 0;
+    bool idle_after = true, psel_in_abort = false;
+    const uint32_t limit = static_cast<uint32_t>(bench.params.timeout);
+    // Stuck, then with the completer's answer in the abort cycle and one cycle earlier (APB).
+    const int cases = apb_slot ? 3 : 1;
+    for (int kind = 0; kind < cases; ++kind) {
+        for (int repeat = 0; repeat < 3; ++repeat) {
+            if (apb_slot) {
+                bench.apb.stuck = kind == 0;
+                bench.apb.wait_lo = bench.apb.wait_hi = kind == 1 ? limit - 1 : limit - 2;
+            } else {
+                bench.sys.stuck = true;
+            }
+            bool abort_seen = false;
+            uint64_t abort_cycle = 0;
+            bench.after_edge = [&] {
+                if (!abort_seen && bench.seen.core_grant && bench.core_req.valid) {
+                    abort_seen = true;
+                    abort_cycle = bench.cycle - 1;
+                    if (bench.seen.sys_req && !apb_slot) idle_after = false;
+                    if (bench.seen.apb_psel && kind == 0) psel_in_abort = true;
+                } else if (abort_seen && bench.cycle - 1 == abort_cycle + 1) {
+                    if (bench.want.bridge != BridgeState::kIdle || bench.seen.apb_psel || bench.seen.sys_req) idle_after = false;
+                }
+            };
+            AccessResult result;
+            if (!core_access(bench, target, repeat == 1 ? 0xF : 0, 0x5A5A0000u + repeat, &result, limit + 50)) return false;
+            ++tried;
+            if (kind == 0 || !apb_slot) {
+                if (result.grant_cycle == limit && (repeat == 1 || result.rdata == 0)) ++exact;
+            } else {
+                ++exact;   // completed by the completer or aborted: the model decides in every cycle
+            }
+            bench.after_edge = nullptr;
+            bench.sys.stuck = false;
+            bench.apb.stuck = false;
+            bench.apb.wait_lo = bench.apb.wait_hi = 0;
+            // The next access to the same target is served at once.
+            AccessResult next;
+            if (!core_access(bench, target, 0, 0, &next)) return false;
+            if (next.grant_cycle > (apb_slot ? 1u : 0u)) return bench.fail("target busy after the abort");
+        }
+    }
+    figure(apb_slot ? "stuck APB completer: aborts at exactly the guard's limit"
+                    : "stuck peripheral on m_sys_*: aborts at exactly the guard's limit",
+           double(exact), "all", exact == tried);
+    figure("bridge and decode idle in the cycle after the abort", idle_after ? 1 : 0, "1", idle_after);
+    if (apb_slot) figure("PSEL in the abort cycle", psel_in_abort ? 1 : 0, "0", !psel_in_abort);
+    return !bench.failed();
+}
+
+bool sys_stuck() { return stuck_target(false); }
+bool apb_stuck() { return stuck_target(true); }
+
+// ---- (8) APB windows, unmapped slot and PSLVERR, bus-error record ----
+bool apb_errors() {
+    Bench bench("apb_errors", 18);
+    directed_cores(bench);
+    if (!start_and_init(bench)) return false;
+    uint32_t value = 0;
+    uint64_t pauses = 0, max_pauses_ok = 0, max_pauses_err = 0;
+    if (!read_reg(bench, slot_byte(kSlotRegs, kRegId), &value, &pauses)) return false;
+    if (!expect(bench, "ID", value, kIdValue)) return false;
+    max_pauses_ok = std::max(max_pauses_ok, pauses);
+    if (!read_reg(bench, slot_byte(kSlotRegs, kRegConfig), &value, &pauses)) return false;
+    const uint32_t config = uint32_t(bench.params.ext_irq_w) | (uint32_t(bench.params.delay) << 4) |
+                            (uint32_t(bench.params.ram_bytes_log2) << 8) | (uint32_t(bench.params.timeout) << 16);
+    if (!expect(bench, "CONFIG", value, config)) return false;
+    // The Plasma mask word and the slot's offset are one register.
+    if (!write_reg(bench, kPlasmaMaskByte, 0x00000F22u)) return false;
+    if (!read_reg(bench, slot_byte(kSlotRegs, kRegIrqMask), &value)) return false;
+    if (!expect(bench, "IRQ_MASK through the Plasma word", value, 0x00000F22u & ((1u << (8 + bench.params.ext_irq_w)) - 1))) return false;
+    if (!write_reg(bench, kPlasmaMaskByte, 0)) return false;
+    // External slot: a write and its read-back; zero-wait pause count.
+    if (!write_reg(bench, slot_byte(kSlotExt, 0x10), 0xCAFE0001u)) return false;
+    if (!read_reg(bench, slot_byte(kSlotExt, 0x10), &value, &pauses)) return false;
+    if (!expect(bench, "slot 4 read-back", value, 0xCAFE0001u)) return false;
+    max_pauses_ok = std::max(max_pauses_ok, pauses);
+    // Unmapped slot 7: error completion, bus error UNMAPPED.
+    if (!read_reg(bench, slot_byte(7, 0x20), &value, &pauses)) return false;
+    if (!expect(bench, "unmapped slot read data", value, 0)) return false;
+    max_pauses_err = std::max(max_pauses_err, pauses);
+    uint32_t status = 0, addr = 0;
+    if (!read_reg(bench, slot_byte(kSlotRegs, kRegBuserrStatus), &status)) return false;
+    if (!read_reg(bench, slot_byte(kSlotRegs, kRegBuserrAddr), &addr)) return false;
+    if (!expect(bench, "BUSERR_STATUS after an unmapped read", status, 1u | (kKindUnmapped << 2))) return false;
+    if (!expect(bench, "BUSERR_ADDR after an unmapped read", addr, slot_byte(7, 0x20))) return false;
+    // The record keeps the first error.
+    if (!write_reg(bench, slot_byte(kSlotExt, 0x900), 1)) return false;
+    if (!read_reg(bench, slot_byte(kSlotRegs, kRegBuserrAddr), &addr)) return false;
+    if (!expect(bench, "BUSERR_ADDR keeps the first error", addr, slot_byte(7, 0x20))) return false;
+    if (!write_reg(bench, slot_byte(kSlotRegs, kRegBuserrStatus), 1)) return false;
+    if (!read_reg(bench, slot_byte(kSlotRegs, kRegBuserrStatus), &status)) return false;
+    if (!expect(bench, "BUSERR_STATUS after the clear", status & 1u, 0)) return false;
+    // PSLVERR from the external completer (a write), kind PSLVERR, direction WRITE.
+    bench.apb.wait_lo = bench.apb.wait_hi = 2;
+    if (!write_reg(bench, slot_byte(kSlotExt, 0x904), 7)) return false;
+    bench.apb.wait_lo = bench.apb.wait_hi = 0;
+    if (!read_reg(bench, slot_byte(kSlotRegs, kRegBuserrStatus), &status)) return false;
+    if (!expect(bench, "BUSERR_STATUS after PSLVERR on a write", status, 1u | 2u | (kKindPslverr << 2))) return false;
+    if (!write_reg(bench, slot_byte(kSlotRegs, kRegBuserrStatus), 1)) return false;
+    // A sub-word write to the APB window: SUBWORD, nothing written.
+    AccessResult sub;
+    if (!core_access(bench, slot_byte(kSlotExt, 0x10), 0x3, 0x0000BEEFu, &sub)) return false;
+    max_pauses_err = std::max(max_pauses_err, sub.pauses);
+    if (!read_reg(bench, slot_byte(kSlotExt, 0x10), &value)) return false;
+    if (!expect(bench, "slot 4 word after a sub-word write", value, 0xCAFE0001u)) return false;
+    if (!read_reg(bench, slot_byte(kSlotRegs, kRegBuserrStatus), &status)) return false;
+    if (!expect(bench, "BUSERR_STATUS after a sub-word write", status, 1u | 2u | (kKindSubword << 2))) return false;
+    // The bus error is an interrupt source: IRQ_STATUS bit 5 follows ERROR.
+    if (!read_reg(bench, kPlasmaStatusByte, &value)) return false;
+    if (!expect(bench, "IRQ_STATUS bus-error bit", (value >> kIrqBusError) & 1u, 1)) return false;
+    // Unmapped offset of slot 3: the completer's PSLVERR.
+    if (!write_reg(bench, slot_byte(kSlotRegs, kRegBuserrStatus), 1)) return false;
+    if (!read_reg(bench, slot_byte(kSlotRegs, 0x200), &value, &pauses)) return false;
+    max_pauses_err = std::max(max_pauses_err, pauses);
+    if (!read_reg(bench, slot_byte(kSlotRegs, kRegBuserrStatus), &status)) return false;
+    if (!expect(bench, "BUSERR_STATUS after an unmapped offset of slot 3", status, 1u | (kKindPslverr << 2))) return false;
+    // Blocks' own slots answer their IDs' block codes.
+    if (!read_reg(bench, slot_byte(kSlotScrub, ks::kRegId), &value)) return false;
+    if (!expect(bench, "kite_scrub ID block code", value >> 16, ks::kIdValue >> 16)) return false;
+    if (!read_reg(bench, slot_byte(kSlotLockstep, kl::kRegId), &value)) return false;
+    if (!expect(bench, "kite_lockstep ID block code", value >> 16, kl::kIdValue >> 16)) return false;
+    if (!read_reg(bench, slot_byte(kSlotIrqmon, ki::kOffId), &value)) return false;
+    if (!expect(bench, "kite_irqmon ID block code", value >> 16, ki::kIdValue >> 16)) return false;
+    figure("core pause cycles per zero-wait APB access", double(max_pauses_ok), "1", max_pauses_ok == 1);
+    figure("core pause cycles per error completion", double(max_pauses_err), "1", max_pauses_err == 1);
+    return !bench.failed();
+}
+
+// ---- (9) random traffic over every window, all of the above mixed ----
+class RandomSysCore : public tb::CoreDriver {
+public:
+    explicit RandomSysCore(uint64_t seed) : rng_(seed) { fresh(); }
+    tb::CoreRequest request() override { return current_; }
+    void edge(bool grant, uint32_t) override {
+        if (!current_.valid) {
+            if (gap_ > 0) --gap_;
+            if (gap_ == 0) current_ = make();
+            return;
+        }
+        if (grant) {
+            ++requests;
+            if (rng_.chance(0.2)) {
+                current_ = tb::CoreRequest();
+                gap_ = rng_.range(1, 4);
+            } else {
+                current_ = make();
+            }
+        }
+    }
+    void on_reset() override { fresh(); }
+    uint64_t requests = 0;
+
+private:
+    void fresh() {
+        current_ = tb::CoreRequest();
+        gap_ = 1;
+    }
+    tb::CoreRequest make() {
+        static const uint8_t kLegal[] = {0x0, 0x0, 0x0, 0xF, 0xF, 0x1, 0x2, 0x4, 0x8, 0x3, 0xC};
+        tb::CoreRequest req;
+        req.valid = true;
+        req.wdata = rng_.u32();
+        req.we = kLegal[rng_.range(0, sizeof kLegal - 1)];
+        const uint32_t pick = rng_.range(0, 99);
+        if (pick < 55) {
+            req.addr = rng_.range(0x1C00 >> 2, 0x1FFC >> 2);                 // RAM, clear of nothing
+        } else if (pick < 62) {
+            req.addr = (0x30000100u >> 2) + rng_.range(0, 63);               // system port
+        } else if (pick < 70) {
+            static const uint32_t kRegs[] = {kRegId, kRegConfig, kRegIrqMask, kRegIrqStatus, kRegIrqPending,
+                                             kRegBuserrStatus, kRegBuserrAddr, kRegSysStatus, 0x100};
+            req.addr = slot_byte(kSlotRegs, kRegs[rng_.range(0, 8)]) >> 2;
+            if (req.we != 0 && (req.addr & 0x3FF) != (kRegIrqMask >> 2) && (req.addr & 0x3FF) != (kRegBuserrStatus >> 2)) req.we = 0;
+        } else if (pick < 78) {
+            req.addr = slot_byte(kSlotExt, 4 * rng_.range(0, 0x3FF)) >> 2;  // external slot, PSLVERR above 0x800
+        } else if (pick < 84) {
+            req.addr = slot_byte(static_cast<int>(rng_.range(0, 2)), 4 * rng_.range(0, 3)) >> 2;
+            req.we = 0;                                                      // block registers: reads only
+        } else if (pick < 88) {
+            req.addr = slot_byte(static_cast<int>(rng_.range(5, 15)), 4 * rng_.range(0, 0x3FF)) >> 2;
+        } else if (pick < 92) {
+            req.addr = rng_.chance(0.5) ? (kPlasmaMaskByte >> 2) : (kPlasmaStatusByte >> 2);
+        } else if (pick < 96) {
+            req.addr = (1u << 11) + rng_.range(0, 0x7FF);                    // RAM alias: flagged, read
+        } else {
+            req.addr = rng_.range(0x1C00 >> 2, 0x1FFC >> 2);
+            req.we = 0x6;                                                    // illegal pattern: blocked
+        }
+        return req;
+    }
+    tb::Rng rng_;
+    tb::CoreRequest current_;
+    uint32_t gap_ = 0;
+};
+
+std::vector<uint64_t> load_seeds() {
+    std::vector<uint64_t> seeds;
+    std::ifstream file(std::string(KSS_CASES_DIR) + "/seeds.txt");
+    std::string line;
+    while (std::getline(file, line)) {
+        if (line.empty() || line[0] == '#') continue;
+        seeds.push_back(std::stoull(line));
+    }
+    return seeds;
+}
+
+bool random_mixed() {
+    const auto seeds = load_seeds();
+    if (seeds.empty()) {
+        std::printf("random_mixed: FAIL, no seeds\n");
+        return false;
+    }
+    uint64_t compared = 0, requests = 0, resets = 0, host_reads = 0;
+    for (uint64_t seed : seeds) {
+        Bench bench("random_mixed seed " + std::to_string(seed), 100 + seed);
+        bench.primary.driver.reset(new RandomSysCore(seed));
+        bench.shadow.driver.reset(new RandomSysCore(seed));
+        bench.ram.mode = ks::GrantMode::kRandom;
+        bench.ram.latency_lo = 0;
+        bench.ram.latency_hi = 2;
+        bench.sys.wait_lo = 0;
+        bench.sys.wait_hi = 4;
+        bench.apb.wait_lo = 0;
+        bench.apb.wait_hi = 3;
+        if (!start_and_init(bench)) return false;
+        tb::Rng rng(seed * 17 + 9);
+        Loader loader{bench.host};
+        uint64_t rst_left = 0;
+        bench.on_cycle = [&] {
+            if (rng.chance(1.0 / 300)) bench.ext_irq ^= 1u << rng.range(0, bench.params.ext_irq_w - 1);
+            if (rng.chance(0.002)) {
+                const uint32_t word = rng.range(0x1C00 >> 2, 0x1FFC >> 2);
+                const int lane = static_cast<int>(rng.range(0, 3));
+                if (bench.lane_errors(word, lane) == 0) bench.ram.flip(word, lane, static_cast<uint16_t>(1u << rng.range(0, 12)));
+            }
+            if (rng.chance(0.0005)) bench.sys.stuck = !bench.sys.stuck;
+            if (rng.chance(0.0005)) bench.apb.stuck = !bench.apb.stuck;
+            if (rst_left > 0) {
+                if (--rst_left == 0) bench.rst = false;
+            } else if (rng.chance(1.0 / 20000)) {
+                bench.rst = true;
+                rst_left = rng.range(1, 3);
+                ++resets;
+            }
+        };
+        const uint64_t end = bench.cycle + 40000;
+        while (bench.cycle < end && !bench.failed()) {
+            if (bench.host.queue.empty()) {
+                const uint32_t offset = rng.chance(0.5) ? rng.range(0, tb::kRegLastMapped) : tb::kRegTraceBase + rng.range(0, 31);
+                loader.access(jtag::kOpRead, rng.chance(0.8) ? (kGuardRegWindow | offset) : rng.range(0x1C00 >> 2, 0x1FFC >> 2), 0);
+                ++host_reads;
+            }
+            if (!bench.step()) break;
+        }
+        if (bench.failed()) return false;
+        compared += bench.figures.compared_cycles;
+        requests += dynamic_cast<RandomSysCore*>(bench.primary.driver.get())->requests;
+    }
+    std::printf("  %llu cycles compared, %llu core requests granted, %llu resets in operation, %llu host reads\n",
+                (unsigned long long)compared, (unsigned long long)requests, (unsigned long long)resets,
+                (unsigned long long)host_reads);
+    figure("random traffic cycles compared with the composed model", double(compared), "all seeds", true);
+    return true;
+}
+
+struct TestCase {
+    const char* name;
+    bool (*run)();
+};
+
+const TestCase kTests[] = {
+    {"jtag_load_gcd", jtag_load_gcd}, {"gcd_host_trace", gcd_host_trace}, {"irq_handler", irq_handler},
+    {"ram_errors", ram_errors},       {"lockstep_flip", lockstep_flip},   {"sys_stuck", sys_stuck},
+    {"apb_stuck", apb_stuck},         {"apb_errors", apb_errors},         {"random_mixed", random_mixed},
+};
+
+}  // namespace
+}  // namespace kss
+
+int main(int argc, char** argv) {
+    Verilated::commandArgs(argc, argv);
+    for (int i = 2; i < argc; ++i) {
+        const std::string arg = argv[i];
+        const std::string reset_flag = "+verilator+rand+reset+";
+        const std::string seed_flag = "+verilator+seed+";
+        if (arg.compare(0, reset_flag.size(), reset_flag) == 0) kss::g_rand_reset = std::stoi(arg.substr(reset_flag.size()));
+        if (arg.compare(0, seed_flag.size(), seed_flag) == 0) kss::g_seed = std::stoull(arg.substr(seed_flag.size()));
+    }
+    if (argc < 2) {
+        std::printf("usage: %s <test>|--list [+verilator+...]\n", argv[0]);
+        return 2;
+    }
+    if (std::strcmp(argv[1], "--list") == 0) {
+        for (const auto& test : kss::kTests) std::printf("%s\n", test.name);
+        return 0;
+    }
+    for (const auto& test : kss::kTests) {
+        if (std::strcmp(argv[1], test.name) != 0) continue;
+        const auto start = std::chrono::steady_clock::now();
+        const bool ok = test.run() && kss::g_figure_failures == 0;
+        const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+        std::printf("%s %s (%.1f s)\n", ok ? "PASS" : "FAIL", test.name, seconds);
+        return ok ? 0 : 1;
+    }
+    std::printf("unknown test %s\n", argv[1]);
+    return 2;
+}
