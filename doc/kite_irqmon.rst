@@ -257,8 +257,9 @@ Enable. Bit *i* of LINE_EN (register) enables line *i*; out of reset every
 line is enabled. In a cycle *t* in which the bit is 0 the line has no event
 of any kind and is IDLE in *t + 1*, whatever its state: a measurement in
 flight (WAIT, SERVE or OVERDUE) is dropped and counted nowhere: not answered,
-not withdrawn, not unanswered, not served, no alarm, no statistic. A disabled
-line is never pending. Its previous sample still follows the line in every
+not withdrawn, not unanswered, not served, no alarm, no statistic. PENDING
+shows the state register, so a line disabled in WAIT still reads pending in
+the first cycle its bit is 0 and not from the next. Its previous sample still follows the line in every
 cycle, so a line enabled while it is high does not rise: it is measured from
 its next rise, never from the cycle of the enable (which is not the cycle the
 source asserted). A write of LINE_EN takes effect at the edge ending its
@@ -270,9 +271,11 @@ rise in it is not seen by a line being enabled.
 
    cycle        r   r+1  ...  s   s+1  s+2  s+3
    irq[i]      _/^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^   (high throughout)
-   APB                       <setup><access: LINE_EN bit i = 0>
+   APB                      <setup><access>         (write LINE_EN bit i = 0)
    LINE_EN[i]   1    1   ...  1    1    0    0
-   state       IDLE WAIT ... WAIT WAIT IDLE IDLE   (no event at s+2: dropped)
+   state       IDLE WAIT ... WAIT WAIT WAIT IDLE
+                                        ^ no event in s+2: the wait is dropped;
+                                          a fetch in s+1 would still answer
 
 Per line, in each cycle *t*, the first matching row applies:
 
@@ -670,8 +673,8 @@ Units
    * - ``ki_regs``
      - ``IRQ_W``, ``CNT_W``
      - in: ``clk``, ``rst``, APB inputs, statistics, record, stamp, pending,
-       alarm events (per kind, and per line: ``alarm_latency_lines``,
-       ``ev_unanswered``); out: ``s_apb_prdata``, ``s_apb_pready``,
+       alarm events (per kind, and per line: ``alarm_latency_lines`` and
+       ``alarm_unanswered_lines``, the lines' ``ev_unanswered``); out: ``s_apb_prdata``, ``s_apb_pready``,
        ``s_apb_pslverr``, ``limit``, ``line_enable`` [IRQ_W],
        ``line_threshold`` [IRQ_W*CNT_W], ``bin_width``, ``clear_stats``,
        ``record_clear``, ``alarm_irq``
@@ -720,8 +723,9 @@ properties, reset-qualified):
 * alarm: a latency alarm of a line exactly when its answered latency is above
   its LINE_THRESHOLD; ``alarm_irq`` high implies an alarm status bit was set
   in the cycle before; a LINE_ALARM bit is set by its line's event of its kind
-  and falls only on a write of one; the first-alarm record never changes while
-  valid except on its clear;
+  and falls only on a write of one; a THRESHOLD write sets every line's
+  threshold; the first-alarm record never changes while valid except on its
+  clear;
 * WITHDRAWN and UNANSWERED grow by exactly the number of this cycle's
   withdrawn and unanswered lines, unless saturated or cleared;
 * APB: ``s_apb_pready`` high; ``s_apb_prdata`` and ``s_apb_pslverr`` zero
@@ -754,6 +758,65 @@ whole block, and one build per statistic with that statistic's registers held
 at their clear value (synthesis then removes its logic and its read-multiplexer
 input).
 
+Release 1.0 at the defaults (``make synth-kite_irqmon``): 7,583 cells, 779
+flops, setup worst slack +4.522 ns at the slow corner and +10.976 ns at the
+fast one, no feed-through path. The per-line enable, thresholds and alarm
+bits cost 439 cells and 76 flops over version 0.1 (7,144 cells, 703 flops, by
+the same target).
+
+Cost of each statistic: the whole block's cells and flops less those of the
+build without it (same flow step, the default parameters, four lines). Shared
+logic (the per-cycle event sums, the read multiplexer's tree) falls to no
+single statistic, so the rows do not add up to the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - statistic
+     - cells
+     - flops
+   * - HIST (eight bins, base and pending count each)
+     - 2,314
+     - 152
+   * - SUM (base and pending total)
+     - 610
+     - 42
+   * - LINE_MAX (four lines)
+     - 534
+     - 64
+   * - LINE_COUNT (four lines)
+     - 465
+     - 64
+   * - SERVICE_MAX
+     - 361
+     - 16
+   * - MAX
+     - 320
+     - 16
+   * - SERVICE_LAST
+     - 281
+     - 16
+   * - MIN
+     - 266
+     - 16
+   * - WITHDRAWN
+     - 240
+     - 16
+   * - COUNT
+     - 220
+     - 16
+   * - LAST
+     - 209
+     - 16
+   * - UNANSWERED
+     - 84
+     - 16
+
+The block fits its target with the release 1.0 additions, so every statistic
+stays built in. Should a configuration not fit, the histogram is the one to
+make a parameter option: it is 30% of the block, and the other statistics are
+each below 10%.
+
 Targets
 =======
 
@@ -774,6 +837,10 @@ Targets
      - every output, every cycle
    * - reset from random initial state
      - reset values one cycle after ``rst``
+
+``make synth-kite_irqmon`` reports the size, whose target is fewer than
+10,000 cells at the default parameters (Cell cost section); it prints the
+count and does not fail on it.
 
 Verification
 ============
@@ -886,11 +953,13 @@ the delay slot. The handler uses ``$k0`` and ``$k1``, the registers kept for
 interrupts (*Plasma processor laboratory guide: GCD experiment*, section 2).
 Not tested: the 32-bit stamp wrapping (2\ :sup:`32` cycles).
 
-Existing tests that release 1.0 changes: ``irq_reset_values`` and
-``irq_apb_map`` (the ID reads ``0x4B490100``; LINE_EN, LINE_ALARM and
-LINE_THRESHOLD are mapped, with their reset values), and ``irq_random_1`` and
-``irq_random_2`` (their random reads and writes reach the new offsets, which
-the model must know).
+Existing tests that release 1.0 changes: ``irq_reset_values``,
+``irq_apb_map`` and ``irq_apb_sequences`` (the ID reads ``0x4B490100``;
+LINE_EN, LINE_ALARM and LINE_THRESHOLD are mapped, with their reset values),
+and ``irq_random_1`` and ``irq_random_2`` (their random reads and writes reach
+the new offsets, which the model must know). ``irq_unanswered`` uses line 0
+and line ``IRQ_W - 1`` as two different lines, so at ``IRQ_W`` 1 its last step
+needs another line choice.
 
 Sign-off: formal properties
 ---------------------------
@@ -961,3 +1030,9 @@ them: at most one event per line and cycle, answered only with a latency of
 at least 1) at ``CNT_W`` 4 and ``IRQ_W`` 2; no property depends on a width
 beyond its counters' range. Every assertion is proved unbounded (abc pdr) and
 every cover run is bounded.
+
+Cover points of the new features in the bound checkers, for the block tests
+to hit in simulation: every ``c_*`` of the table above, and
+``c_line_disabled_in_overdue``, ``c_line_enabled_while_high`` (a line enabled
+while high), ``c_regs_line_alarm_set_wins`` (a LINE_ALARM bit written one in
+the cycle of its event) and ``c_regs_threshold_write``.
