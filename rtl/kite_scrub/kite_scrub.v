@@ -1,6 +1,7 @@
 // kite-scrub top level: cycle-stealing memory scrubber between a memory master
-// and four 13-bit RAM byte banks, with per-byte SECDED, write-back of corrected
-// lanes, an init engine and an APB register file. Holds the parameter checks.
+// and four 13-bit RAM byte banks, with per-byte SECDED, a scrub range with
+// continuous or one-pass scrubbing, write-back of corrected lanes, an init
+// engine and an APB register file. Holds the parameter checks.
 module kite_scrub #(
     parameter integer RAM_BYTES_LOG2 = 13,
     parameter integer INIT_ON_RESET  = 1
@@ -29,6 +30,7 @@ module kite_scrub #(
     output wire init_done,
     output wire irq_uncorrectable,
     output wire irq_correctable,
+    output wire irq_pass,
 
     // APB completer.
     input  wire        s_apb_psel,
@@ -63,14 +65,27 @@ module kite_scrub #(
   wire [            KS_COUNT_W-1:0] interval;
   wire [            KS_COUNT_W-1:0] force_after;
   wire                              init_start;
+  wire [                    AW-1:0] scrub_start;
+  wire [                    AW-1:0] scrub_end;
+  wire                              range_write;
+  wire                              one_pass;
+  wire                              pass_start;
   wire                              inject_armed;
   wire [                       1:0] inject_lane;
   wire [             KS_CODE_W-1:0] inject_mask;
 
   // Engine to the data path and the registers.
-  wire [                       1:0] owner;
+  wire                              wdata_master;
+  wire                              wdata_wb;
   wire [                      31:0] wb_data;
+  wire [              KS_LANES-1:0] inject_master;
+  wire [              KS_LANES-1:0] inject_engine;
+  // The owner and the injected lanes are read by the bound port checker only;
+  // the data path takes the select and injection terms split for timing.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                       1:0] owner;
   wire [              KS_LANES-1:0] inject_apply;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                              inject_taken;
   wire                              dphase_valid;
   wire                              dphase_master;
@@ -79,7 +94,9 @@ module kite_scrub #(
   wire                              init_active;
   wire                              wb_pending;
   wire [                    AW-1:0] scrub_addr;
+  wire                              pass_active;
   wire                              pass_done;
+  wire                              pass_end;
   wire                              wb_done;
   wire [                       1:0] wb_dropped;
 
@@ -108,12 +125,21 @@ module kite_scrub #(
       .interval(interval),
       .force_after(force_after),
       .init_start(init_start),
+      .scrub_start(scrub_start),
+      .scrub_end(scrub_end),
+      .range_write(range_write),
+      .one_pass(one_pass),
+      .pass_start(pass_start),
       .inject_armed(inject_armed),
       .inject_lane(inject_lane),
       .rd_lane_ce(rd_lane_ce),
       .rd_data_fixed(rd_data_fixed),
       .owner(owner),
+      .wdata_master(wdata_master),
+      .wdata_wb(wdata_wb),
       .wb_data(wb_data),
+      .inject_master(inject_master),
+      .inject_engine(inject_engine),
       .inject_apply(inject_apply),
       .dphase_valid(dphase_valid),
       .dphase_master(dphase_master),
@@ -122,7 +148,9 @@ module kite_scrub #(
       .init_active(init_active),
       .wb_pending(wb_pending),
       .scrub_addr(scrub_addr),
+      .pass_active(pass_active),
       .pass_done(pass_done),
+      .pass_end(pass_end),
       .wb_done(wb_done),
       .wb_dropped(wb_dropped),
       .inject_taken(inject_taken)
@@ -131,8 +159,10 @@ module kite_scrub #(
   ks_datapath u_datapath (
       .s_mem_wdata(s_mem_wdata),
       .wb_data(wb_data),
-      .owner(owner),
-      .inject_apply(inject_apply),
+      .wdata_master(wdata_master),
+      .wdata_wb(wdata_wb),
+      .inject_master(inject_master),
+      .inject_engine(inject_engine),
       .inject_mask(inject_mask),
       .m_ram_wdata(m_ram_wdata),
       .m_ram_rdata(m_ram_rdata),
@@ -168,7 +198,9 @@ module kite_scrub #(
       .init_active(init_active),
       .wb_pending(wb_pending),
       .scrub_addr(scrub_addr),
+      .pass_active(pass_active),
       .pass_done(pass_done),
+      .pass_end(pass_end),
       .wb_done(wb_done),
       .wb_dropped(wb_dropped),
       .inject_taken(inject_taken),
@@ -177,11 +209,17 @@ module kite_scrub #(
       .interval(interval),
       .force_after(force_after),
       .init_start(init_start),
+      .scrub_start(scrub_start),
+      .scrub_end(scrub_end),
+      .range_write(range_write),
+      .one_pass(one_pass),
+      .pass_start(pass_start),
       .inject_armed(inject_armed),
       .inject_lane(inject_lane),
       .inject_mask(inject_mask),
       .irq_uncorrectable(irq_uncorrectable),
-      .irq_correctable(irq_correctable)
+      .irq_correctable(irq_correctable),
+      .irq_pass(irq_pass)
   );
 
   // init_active is a flop, so init_done is too.

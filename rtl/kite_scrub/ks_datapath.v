@@ -1,12 +1,14 @@
-// kite-scrub data path: write-data select by port owner, four lane encoders,
-// error injection, four lane decoders and the master's data-phase gating.
-// Entirely combinational: it adds no cycle to a master access.
+// kite-scrub data path: lane encoders of the master's and the write-back data,
+// error injection, the final code-word select by owner, four lane decoders and
+// the master's data-phase gating. Combinational: it adds no cycle to an access.
 module ks_datapath (
     // Write side.
     input  wire [31:0] s_mem_wdata,
     input  wire [31:0] wb_data,
-    input  wire [ 1:0] owner,
-    input  wire [ 3:0] inject_apply,
+    input  wire        wdata_master,
+    input  wire        wdata_wb,
+    input  wire [ 3:0] inject_master,
+    input  wire [ 3:0] inject_engine,
     input  wire [12:0] inject_mask,
     output wire [51:0] m_ram_wdata,
 
@@ -22,32 +24,33 @@ module ks_datapath (
 );
   `include "ks_defs.vh"
 
-  // Selected write data: the master's bytes also under a scrub read, which
-  // writes nothing, so the master's write path keeps one select term less.
-  reg [31:0] write_data;
-
-  always @(*) begin
-    case (owner)
-      KS_OWNER_WRITEBACK: write_data = wb_data;
-      KS_OWNER_INIT: write_data = 32'd0;
-      default: write_data = s_mem_wdata;
-    endcase
-  end
-
   genvar lane;
   generate
     for (lane = 0; lane < KS_LANES; lane = lane + 1) begin : g_lane
-      wire [KS_CODE_W-1:0] code_word;
+      wire [KS_CODE_W-1:0] master_code;
+      wire [KS_CODE_W-1:0] wb_code;
+      wire [KS_CODE_W-1:0] master_word;
+      wire [KS_CODE_W-1:0] engine_word;
       wire [KS_DATA_W-1:0] fixed_byte;
       wire                 lane_ue;
 
+      // The master's data is encoded with no select in front, so its path is
+      // the XOR tree, the injection XOR and one final select. The write-back's
+      // code word comes from registers; init writes the zero code word.
       ks_secded_enc u_enc (
-          .data_in (write_data[lane*KS_DATA_W+:KS_DATA_W]),
-          .code_out(code_word)
+          .data_in (s_mem_wdata[lane*KS_DATA_W+:KS_DATA_W]),
+          .code_out(master_code)
       );
 
-      assign m_ram_wdata[lane*KS_CODE_W+:KS_CODE_W] =
-          code_word ^ (inject_apply[lane] ? inject_mask : {KS_CODE_W{1'b0}});
+      ks_secded_enc u_enc_wb (
+          .data_in (wb_data[lane*KS_DATA_W+:KS_DATA_W]),
+          .code_out(wb_code)
+      );
+
+      assign master_word = master_code ^ (inject_master[lane] ? inject_mask : {KS_CODE_W{1'b0}});
+      assign engine_word = (wdata_wb ? wb_code : {KS_CODE_W{1'b0}}) ^
+          (inject_engine[lane] ? inject_mask : {KS_CODE_W{1'b0}});
+      assign m_ram_wdata[lane*KS_CODE_W+:KS_CODE_W] = wdata_master ? master_word : engine_word;
 
       ks_secded_dec u_dec (
           .code_in(m_ram_rdata[lane*KS_CODE_W+:KS_CODE_W]),

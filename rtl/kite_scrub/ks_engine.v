@@ -1,7 +1,7 @@
-// kite-scrub engine: RAM-port owner choice and lock, scrub engine with its
-// starvation bound, write-back slot, init engine and the data-phase flags.
-// The owner depends on registered state and this cycle's s_mem_req only, never
-// on m_ram_grant, so no combinational loop forms through the RAM.
+// kite-scrub engine: RAM-port owner choice and lock, scrub engine with its range,
+// restart, one-pass mode and starvation bound, write-back slot, init engine and
+// the data-phase flags. The owner depends on registered state and this cycle's
+// s_mem_req only, never on m_ram_grant, so no combinational loop forms through the RAM.
 module ks_engine #(
     parameter integer RAM_BYTES_LOG2 = 13,
     parameter integer INIT_ON_RESET  = 1
@@ -22,21 +22,30 @@ module ks_engine #(
     input  wire                      m_ram_grant,
 
     // Control from the registers.
-    input wire        scrub_en,
-    input wire        wb_en,
-    input wire [15:0] interval,
-    input wire [15:0] force_after,
-    input wire        init_start,
-    input wire        inject_armed,
-    input wire [ 1:0] inject_lane,
+    input wire                      scrub_en,
+    input wire                      wb_en,
+    input wire [              15:0] interval,
+    input wire [              15:0] force_after,
+    input wire                      init_start,
+    input wire [RAM_BYTES_LOG2-3:0] scrub_start,
+    input wire [RAM_BYTES_LOG2-3:0] scrub_end,
+    input wire                      range_write,
+    input wire                      one_pass,
+    input wire                      pass_start,
+    input wire                      inject_armed,
+    input wire [               1:0] inject_lane,
 
     // Decoded read data of this cycle.
     input wire [ 3:0] rd_lane_ce,
     input wire [31:0] rd_data_fixed,
 
-    // Write-data select and injection for the data path.
+    // Owner, write-data select and injection for the data path.
     output wire [ 1:0] owner,
+    output wire        wdata_master,
+    output wire        wdata_wb,
     output wire [31:0] wb_data,
+    output wire [ 3:0] inject_master,
+    output wire [ 3:0] inject_engine,
     output wire [ 3:0] inject_apply,
 
     // Data phase of this cycle.
@@ -49,7 +58,9 @@ module ks_engine #(
     output wire                      init_active,
     output wire                      wb_pending,
     output wire [RAM_BYTES_LOG2-3:0] scrub_addr,
+    output wire                      pass_active,
     output wire                      pass_done,
+    output wire                      pass_end,
     output wire                      wb_done,
     output wire [               1:0] wb_dropped,
     output wire                      inject_taken
@@ -78,29 +89,41 @@ module ks_engine #(
   reg  [          31:0] wb_data_next;
   // Scrub engine.
   reg  [        AW-1:0] scrub_addr_reg;
-  wire [        AW-1:0] scrub_addr_next;
+  reg  [        AW-1:0] scrub_addr_next;
   reg  [KS_COUNT_W-1:0] gap_count_reg;
   wire [KS_COUNT_W-1:0] gap_count_next;
   reg  [KS_COUNT_W-1:0] starve_count_reg;
   wire [KS_COUNT_W-1:0] starve_count_next;
+  reg                   restart_pending_reg;
+  wire                  restart_pending_next;
+  reg                   pass_active_reg;
+  reg                   pass_active_next;
   // Init engine.
   reg                   init_active_reg;
   reg                   init_active_next;
   reg  [        AW-1:0] init_addr_reg;
   reg  [        AW-1:0] init_addr_next;
 
-  // Owner choice.
+  // Owner choice: one candidate for an idle and one for a requesting master.
   wire                  scrub_due;
   wire                  steal_wanted;
   wire                  steal_forced;
   wire [           1:0] steal_owner;
   wire [           1:0] idle_owner;
   wire [           1:0] busy_owner;
-  wire                  owner_master;
+  wire                  idle_is_master;
+  wire                  busy_is_master;
+  reg  [        AW-1:0] idle_engine_addr;
+  reg  [        AW-1:0] busy_engine_addr;
+  reg  [           3:0] idle_engine_we;
+  reg  [           3:0] busy_engine_we;
+  wire                  master_addr_sel;
+  wire                  master_we_sel;
+  wire [        AW-1:0] engine_addr;
+  wire [           3:0] engine_we;
   wire                  owner_scrub;
   wire                  owner_wb;
   wire                  owner_init;
-  reg  [        AW-1:0] owner_addr;
 
   // Grants of this cycle.
   wire                  scrub_granted;
@@ -108,6 +131,11 @@ module ks_engine #(
   wire                  init_granted;
   wire                  master_read_granted;
   wire                  master_write_granted;
+
+  // Scrub range and restart.
+  wire                  scrub_at_end;
+  wire                  scrub_held;
+  wire                  restart_now;
 
   // Write-back bookkeeping.
   wire                  init_cmd_taken;
@@ -126,41 +154,79 @@ module ks_engine #(
 
   // A steal is wanted once init is over and a write-back waits or a scrub
   // read is due; it waits for an idle master cycle unless starved too long.
-  assign scrub_due = scrub_en & (gap_count_reg >= interval);
+  // No read is due while a restart waits, nor in one-pass mode between passes.
+  assign scrub_due = scrub_en & (gap_count_reg >= interval) & ~restart_pending_reg &
+      (~one_pass | pass_active_reg);
   assign steal_wanted = ~init_active_reg & (wb_pending_reg | scrub_due);
   assign steal_forced = steal_wanted & (starve_count_reg >= force_after);
   assign steal_owner = wb_pending_reg ? KS_OWNER_WRITEBACK : KS_OWNER_SCRUB;
 
-  // Everything but s_mem_req is registered, so the owner for an idle and for
-  // a requesting master are both ready early and the late input only picks
-  // one of them.
+  // Everything but s_mem_req is registered, so both candidates, with their
+  // engine address and enables, are ready early and the late request only
+  // picks one of them.
   assign idle_owner = lock_reg ? lock_owner_reg : init_active_reg ? KS_OWNER_INIT :
       steal_wanted ? steal_owner : KS_OWNER_MASTER;
   assign busy_owner = lock_reg ? lock_owner_reg : init_active_reg ? KS_OWNER_INIT :
       steal_forced ? steal_owner : KS_OWNER_MASTER;
+  assign idle_is_master = (idle_owner == KS_OWNER_MASTER);
+  assign busy_is_master = (busy_owner == KS_OWNER_MASTER);
   assign owner = s_mem_req ? busy_owner : idle_owner;
 
-  assign owner_master = (owner == KS_OWNER_MASTER);
   assign owner_scrub = (owner == KS_OWNER_SCRUB);
   assign owner_wb = (owner == KS_OWNER_WRITEBACK);
   assign owner_init = (owner == KS_OWNER_INIT);
 
-  // RAM port. A locked master that withdraws its request leaves the port
-  // without a request for that cycle; only the master can drop m_ram_req.
   always @(*) begin
-    case (owner)
-      KS_OWNER_SCRUB: owner_addr = scrub_addr_reg;
-      KS_OWNER_WRITEBACK: owner_addr = wb_addr_reg;
-      KS_OWNER_INIT: owner_addr = init_addr_reg;
-      default: owner_addr = s_mem_addr;
+    case (idle_owner)
+      KS_OWNER_WRITEBACK: begin
+        idle_engine_addr = wb_addr_reg;
+        idle_engine_we   = wb_lanes_reg;
+      end
+      KS_OWNER_INIT: begin
+        idle_engine_addr = init_addr_reg;
+        idle_engine_we   = 4'b1111;
+      end
+      default: begin
+        idle_engine_addr = scrub_addr_reg;
+        idle_engine_we   = 4'b0000;
+      end
+    endcase
+    case (busy_owner)
+      KS_OWNER_WRITEBACK: begin
+        busy_engine_addr = wb_addr_reg;
+        busy_engine_we   = wb_lanes_reg;
+      end
+      KS_OWNER_INIT: begin
+        busy_engine_addr = init_addr_reg;
+        busy_engine_we   = 4'b1111;
+      end
+      default: begin
+        busy_engine_addr = scrub_addr_reg;
+        busy_engine_we   = 4'b0000;
+      end
     endcase
   end
 
-  assign m_ram_req = owner_master ? s_mem_req : 1'b1;
-  assign m_ram_addr = owner_addr;
-  assign m_ram_we = owner_master ? (s_mem_req ? s_mem_we : 4'b0000) :
-      owner_wb ? wb_lanes_reg : owner_init ? 4'b1111 : 4'b0000;
-  assign s_mem_grant = owner_master & s_mem_req & m_ram_grant;
+  // RAM port: the master's address and enables pass one select level, whose
+  // select and other input are ready in parallel. A locked master that
+  // withdraws its request leaves the port without a request for that cycle;
+  // only the master can drop m_ram_req.
+  assign master_addr_sel = s_mem_req ? busy_is_master : idle_is_master;
+  assign master_we_sel = s_mem_req & busy_is_master;
+  assign engine_addr = s_mem_req ? busy_engine_addr : idle_engine_addr;
+  assign engine_we = s_mem_req ? busy_engine_we : idle_engine_we;
+
+  assign m_ram_req = s_mem_req | ~idle_is_master;
+  assign m_ram_addr = master_addr_sel ? s_mem_addr : engine_addr;
+  assign m_ram_we = master_we_sel ? s_mem_we : engine_we;
+  assign s_mem_grant = master_we_sel & m_ram_grant;
+
+  // Write data: the master's code word under MASTER and SCRUB (a scrub read
+  // writes nothing), else the engine's.
+  assign wdata_master = s_mem_req ? (busy_is_master | (busy_owner == KS_OWNER_SCRUB)) :
+      (idle_is_master | (idle_owner == KS_OWNER_SCRUB));
+  assign wdata_wb = s_mem_req ? (busy_owner == KS_OWNER_WRITEBACK) :
+      (idle_owner == KS_OWNER_WRITEBACK);
 
   assign scrub_granted = owner_scrub & m_ram_grant;
   assign wb_granted = owner_wb & m_ram_grant;
@@ -168,14 +234,41 @@ module ks_engine #(
   assign master_read_granted = s_mem_grant & (s_mem_we == 4'b0000);
   assign master_write_granted = s_mem_grant & (s_mem_we != 4'b0000);
 
-  // Scrub engine: the address advances at each scrub-read grant and a pass
-  // ends at the grant of the last word; the gap count paces the reads and
+  // Scrub engine: the address walks the circular range [start, end] and a
+  // pass ends at the grant of the end word; the gap count paces the reads and
   // the starvation count bounds how long a wanted steal may wait.
-  assign scrub_addr_next = scrub_granted ? scrub_addr_reg + 1'b1 : scrub_addr_reg;
   assign gap_count_next = scrub_granted ? {{(KS_COUNT_W - 1) {1'b0}}, 1'b1} :
       (gap_count_reg == KS_COUNT_MAX) ? gap_count_reg : gap_count_reg + 1'b1;
   assign starve_count_next = (~steal_wanted | owner_scrub | owner_wb) ? {KS_COUNT_W{1'b0}} :
       (starve_count_reg == KS_COUNT_MAX) ? starve_count_reg : starve_count_reg + 1'b1;
+
+  // A range write or a pass command restarts the walk at the new start, but
+  // never moves a scrub read that is on the port un-granted: the restart
+  // waits for its grant.
+  assign scrub_at_end = (scrub_addr_reg == scrub_end);
+  assign scrub_held = owner_scrub & ~m_ram_grant;
+  assign restart_now = restart_pending_reg & ~scrub_held;
+  assign restart_pending_next = range_write | pass_start | (restart_pending_reg & scrub_held);
+
+  always @(*) begin
+    scrub_addr_next = scrub_addr_reg;
+    if (restart_now) begin
+      scrub_addr_next = scrub_start;
+    end else if (scrub_granted) begin
+      scrub_addr_next = scrub_at_end ? scrub_start : scrub_addr_reg + 1'b1;
+    end
+  end
+
+  // One-pass mode: a command starts a pass, the grant of the end word ends
+  // it; continuous mode keeps no pass active.
+  always @(*) begin
+    pass_active_next = pass_active_reg;
+    if (pass_start) begin
+      pass_active_next = 1'b1;
+    end else if (~one_pass | pass_end) begin
+      pass_active_next = 1'b0;
+    end
+  end
 
   // A command while init runs is ignored.
   assign init_cmd_taken = init_start & ~init_active_reg;
@@ -243,6 +336,8 @@ module ks_engine #(
       scrub_addr_reg <= {AW{1'b0}};
       gap_count_reg <= {KS_COUNT_W{1'b0}};
       starve_count_reg <= {KS_COUNT_W{1'b0}};
+      restart_pending_reg <= 1'b0;
+      pass_active_reg <= 1'b0;
       init_active_reg <= INIT_ACTIVE_RESET;
       init_addr_reg <= {AW{1'b0}};
     end else begin
@@ -254,6 +349,8 @@ module ks_engine #(
       scrub_addr_reg <= scrub_addr_next;
       gap_count_reg <= gap_count_next;
       starve_count_reg <= starve_count_next;
+      restart_pending_reg <= restart_pending_next;
+      pass_active_reg <= pass_active_next;
       init_active_reg <= init_active_next;
       init_addr_reg <= init_addr_next;
     end
@@ -271,8 +368,9 @@ module ks_engine #(
 
   // Injection applies to the armed lane of a master or init write on the port.
   assign inject_lane_onehot = inject_armed ? (4'b0001 << inject_lane) : 4'b0000;
-  assign inject_apply = owner_init ? inject_lane_onehot :
-      (owner_master & s_mem_req) ? (inject_lane_onehot & s_mem_we) : 4'b0000;
+  assign inject_master = master_we_sel ? (inject_lane_onehot & s_mem_we) : 4'b0000;
+  assign inject_engine = owner_init ? inject_lane_onehot : 4'b0000;
+  assign inject_apply = inject_master | inject_engine;
 
   // Data phase and state levels.
   assign dphase_master = dphase_master_reg;
@@ -282,10 +380,13 @@ module ks_engine #(
   assign init_active = init_active_reg;
   assign wb_pending = wb_pending_reg;
   assign scrub_addr = scrub_addr_reg;
+  assign pass_active = pass_active_reg;
   assign wb_data = wb_data_reg;
 
-  // Events of the edge ending this cycle; nothing counts at a reset edge.
-  assign pass_done = ~rst & scrub_granted & (&scrub_addr_reg);
+  // Events of the edge ending this cycle; nothing counts at a reset edge, and
+  // a locked read granted at a restart completes no pass.
+  assign pass_done = ~rst & scrub_granted & scrub_at_end & ~restart_now;
+  assign pass_end = pass_done & one_pass & pass_active_reg;
   assign wb_done = ~rst & wb_granted;
   assign wb_dropped = rst ? 2'd0 : ({1'b0, wb_refused} + {1'b0, wb_lost});
   assign inject_taken = ~rst & m_ram_grant & (inject_apply != 4'b0000);

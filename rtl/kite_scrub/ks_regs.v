@@ -1,6 +1,6 @@
 // kite-scrub registers: APB completer with zero wait states, control, timing,
-// status, error counts and first-error records, pass and write-back counts,
-// the error-injection register and the interrupt flops.
+// scrub range, status, error counts and first-error records, pass and
+// write-back counts, the error-injection register and the interrupt flops.
 module ks_regs #(
     parameter integer RAM_BYTES_LOG2 = 13,
     parameter integer INIT_ON_RESET  = 1
@@ -33,29 +33,39 @@ module ks_regs #(
     input wire                      init_active,
     input wire                      wb_pending,
     input wire [RAM_BYTES_LOG2-3:0] scrub_addr,
+    input wire                      pass_active,
     input wire                      pass_done,
+    input wire                      pass_end,
     input wire                      wb_done,
     input wire [               1:0] wb_dropped,
     input wire                      inject_taken,
 
     // Control to the engine and the data path.
-    output wire        scrub_en,
-    output wire        wb_en,
-    output wire [15:0] interval,
-    output wire [15:0] force_after,
-    output wire        init_start,
-    output wire        inject_armed,
-    output wire [ 1:0] inject_lane,
-    output wire [12:0] inject_mask,
+    output wire                      scrub_en,
+    output wire                      wb_en,
+    output wire [              15:0] interval,
+    output wire [              15:0] force_after,
+    output wire                      init_start,
+    output wire [RAM_BYTES_LOG2-3:0] scrub_start,
+    output wire [RAM_BYTES_LOG2-3:0] scrub_end,
+    output wire                      range_write,
+    output wire                      one_pass,
+    output wire                      pass_start,
+    output wire                      inject_armed,
+    output wire [               1:0] inject_lane,
+    output wire [              12:0] inject_mask,
 
     // Interrupts.
     output wire irq_uncorrectable,
-    output wire irq_correctable
+    output wire irq_correctable,
+    output wire irq_pass
 );
   `include "ks_defs.vh"
 
   localparam integer AW = RAM_BYTES_LOG2 - 2;
-  localparam integer CTRL_W = 4;
+  localparam integer CTRL_W = KS_CTRL_W;
+  localparam [AW-1:0] SCRUB_START_RESET = KS_SCRUB_START_RESET[AW-1:0];
+  localparam [AW-1:0] SCRUB_END_RESET = {AW{1'b1}};
   localparam integer LANE_W = 2;
   // Wide enough for a count plus the events of one edge before saturation.
   localparam integer SUM_W = KS_COUNT_W + 1;
@@ -79,6 +89,8 @@ module ks_regs #(
   wire                     wr_wb_done;
   wire                     wr_wb_dropped;
   wire                     wr_inject;
+  wire                     wr_scrub_start;
+  wire                     wr_scrub_end;
 
   // Control registers, all reset.
   reg  [       CTRL_W-1:0] ctrl_reg;
@@ -95,6 +107,10 @@ module ks_regs #(
   wire [       LANE_W-1:0] inject_lane_next;
   reg  [    KS_CODE_W-1:0] inject_mask_reg;
   wire [    KS_CODE_W-1:0] inject_mask_next;
+  reg  [           AW-1:0] scrub_start_reg;
+  wire [           AW-1:0] scrub_start_next;
+  reg  [           AW-1:0] scrub_end_reg;
+  wire [           AW-1:0] scrub_end_next;
 
   // Sticky status, write-one-to-clear; an event at the same edge wins.
   reg                      status_ue_reg;
@@ -105,6 +121,8 @@ module ks_regs #(
   wire                     status_threshold_next;
   reg                      status_pass_reg;
   wire                     status_pass_next;
+  reg                      status_pass_done_reg;
+  wire                     status_pass_done_next;
   wire                     status_ue_kept;
   wire                     status_ce_kept;
 
@@ -168,6 +186,7 @@ module ks_regs #(
   wire                     pslverr_next;
   reg                      irq_ue_reg;
   reg                      irq_ce_reg;
+  reg                      irq_pass_reg;
 
   assign apb_setup = s_apb_psel & ~s_apb_penable;
   assign apb_access = s_apb_psel & s_apb_penable;
@@ -185,10 +204,20 @@ module ks_regs #(
   assign wr_wb_done = apb_wr & (reg_offset == KS_REG_WB_DONE);
   assign wr_wb_dropped = apb_wr & (reg_offset == KS_REG_WB_DROPPED);
   assign wr_inject = apb_wr & (reg_offset == KS_REG_INJECT);
+  assign wr_scrub_start = apb_wr & (reg_offset == KS_REG_SCRUB_START);
+  assign wr_scrub_end = apb_wr & (reg_offset == KS_REG_SCRUB_END);
 
   // Control, timing and injection.
   assign ctrl_next = wr_ctrl ? s_apb_pwdata[CTRL_W-1:0] : ctrl_reg;
   assign init_start = wr_ctrl & s_apb_pwdata[KS_CTRL_INIT_BIT];
+  // A pass command needs one-pass mode in the same write; PASS_START with
+  // ONE_PASS 0 only selects continuous mode.
+  assign pass_start = wr_ctrl & s_apb_pwdata[KS_CTRL_PASS_START_BIT] &
+      s_apb_pwdata[KS_CTRL_ONE_PASS_BIT];
+  // The range holds word addresses: bits from AW up are not stored.
+  assign scrub_start_next = wr_scrub_start ? s_apb_pwdata[AW-1:0] : scrub_start_reg;
+  assign scrub_end_next = wr_scrub_end ? s_apb_pwdata[AW-1:0] : scrub_end_reg;
+  assign range_write = wr_scrub_start | wr_scrub_end;
   assign interval_next = wr_timing ? s_apb_pwdata[KS_TIMING_INTERVAL_LSB+:KS_COUNT_W] :
       interval_reg;
   assign force_after_next = wr_timing ? s_apb_pwdata[KS_TIMING_FORCE_AFTER_LSB+:KS_COUNT_W] :
@@ -281,6 +310,8 @@ module ks_regs #(
       ~(wr_status & s_apb_pwdata[KS_STATUS_CE_THRESHOLD_BIT])) | threshold_crossed;
   assign status_pass_next = (status_pass_reg & ~(wr_status & s_apb_pwdata[KS_STATUS_PASS_BIT])) |
       pass_done;
+  assign status_pass_done_next = (status_pass_done_reg &
+      ~(wr_status & s_apb_pwdata[KS_STATUS_PASS_DONE_BIT])) | pass_end;
 
   // A record is taken by the first error while its status bit is clear.
   assign ce_rec_load = ce_event & ~status_ce_kept;
@@ -295,10 +326,13 @@ module ks_regs #(
       inject_arm_reg <= 1'b0;
       inject_lane_reg <= {LANE_W{1'b0}};
       inject_mask_reg <= {KS_CODE_W{1'b0}};
+      scrub_start_reg <= SCRUB_START_RESET;
+      scrub_end_reg <= SCRUB_END_RESET;
       status_ue_reg <= 1'b0;
       status_ce_reg <= 1'b0;
       status_threshold_reg <= 1'b0;
       status_pass_reg <= 1'b0;
+      status_pass_done_reg <= 1'b0;
       ce_count_reg <= {KS_COUNT_W{1'b0}};
       ue_count_reg <= {KS_COUNT_W{1'b0}};
       pass_count_reg <= {KS_COUNT_W{1'b0}};
@@ -308,6 +342,7 @@ module ks_regs #(
       pslverr_reg <= 1'b0;
       irq_ue_reg <= 1'b0;
       irq_ce_reg <= 1'b0;
+      irq_pass_reg <= 1'b0;
     end else begin
       ctrl_reg <= ctrl_next;
       interval_reg <= interval_next;
@@ -316,10 +351,13 @@ module ks_regs #(
       inject_arm_reg <= inject_arm_next;
       inject_lane_reg <= inject_lane_next;
       inject_mask_reg <= inject_mask_next;
+      scrub_start_reg <= scrub_start_next;
+      scrub_end_reg <= scrub_end_next;
       status_ue_reg <= status_ue_next;
       status_ce_reg <= status_ce_next;
       status_threshold_reg <= status_threshold_next;
       status_pass_reg <= status_pass_next;
+      status_pass_done_reg <= status_pass_done_next;
       ce_count_reg <= ce_count_next;
       ue_count_reg <= ue_count_next;
       pass_count_reg <= pass_count_next;
@@ -330,6 +368,7 @@ module ks_regs #(
       // Interrupt levels follow the registered status and enables.
       irq_ue_reg <= ctrl_reg[KS_CTRL_UE_IRQ_EN_BIT] & status_ue_reg;
       irq_ce_reg <= ctrl_reg[KS_CTRL_CE_IRQ_EN_BIT] & status_threshold_reg;
+      irq_pass_reg <= ctrl_reg[KS_CTRL_PASS_IRQ_EN_BIT] & status_pass_done_reg;
     end
   end
 
@@ -353,8 +392,10 @@ module ks_regs #(
       ({31'd0, status_ce_reg} << KS_STATUS_CE_BIT) |
       ({31'd0, status_threshold_reg} << KS_STATUS_CE_THRESHOLD_BIT) |
       ({31'd0, status_pass_reg} << KS_STATUS_PASS_BIT) |
+      ({31'd0, status_pass_done_reg} << KS_STATUS_PASS_DONE_BIT) |
       ({31'd0, init_active} << KS_STATUS_INIT_BUSY_BIT) |
-      ({31'd0, wb_pending} << KS_STATUS_WB_PENDING_BIT);
+      ({31'd0, wb_pending} << KS_STATUS_WB_PENDING_BIT) |
+      ({31'd0, pass_active} << KS_STATUS_PASS_BUSY_BIT);
   assign ce_info_value = status_ce_reg ? (({30'd0, ce_rec_lane_reg} << KS_INFO_LANE_LSB) |
       ({27'd0, ce_rec_syndrome_reg} << KS_INFO_SYNDROME_LSB) |
       ({31'd0, ce_rec_source_reg} << KS_INFO_SOURCE_BIT)) : 32'd0;
@@ -384,6 +425,8 @@ module ks_regs #(
       read_value = ({31'd0, inject_arm_reg} << KS_INJECT_ARM_BIT) |
           ({30'd0, inject_lane_reg} << KS_INJECT_LANE_LSB) |
           ({19'd0, inject_mask_reg} << KS_INJECT_MASK_LSB);
+      KS_REG_SCRUB_START: read_value = {{(32 - AW) {1'b0}}, scrub_start_reg};
+      KS_REG_SCRUB_END: read_value = {{(32 - AW) {1'b0}}, scrub_end_reg};
       default: read_value = 32'd0;
     endcase
   end
@@ -401,10 +444,14 @@ module ks_regs #(
   assign wb_en = ctrl_reg[KS_CTRL_WB_EN_BIT];
   assign interval = interval_reg;
   assign force_after = force_after_reg;
+  assign scrub_start = scrub_start_reg;
+  assign scrub_end = scrub_end_reg;
+  assign one_pass = ctrl_reg[KS_CTRL_ONE_PASS_BIT];
   assign inject_armed = inject_arm_reg;
   assign inject_lane = inject_lane_reg;
   assign inject_mask = inject_mask_reg;
   assign irq_uncorrectable = irq_ue_reg;
   assign irq_correctable = irq_ce_reg;
+  assign irq_pass = irq_pass_reg;
 
 endmodule

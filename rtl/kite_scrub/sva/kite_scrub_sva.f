@@ -1,2 +1,3 @@
 rtl/kite_scrub/sva/ks_mem_port_sva.sv
 rtl/kite_scrub/sva/ks_apb_sva.sv
+rtl/kite_scrub/sva/ks_engine_sva.sv

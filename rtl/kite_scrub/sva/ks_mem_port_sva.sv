@@ -16,13 +16,16 @@ module ks_mem_port_sva #(
     input wire [3:0] m_ram_we,
     input wire [51:0] m_ram_wdata,
     input wire m_ram_grant,
+    input wire [51:0] m_ram_rdata,
     input wire init_done,
+    input wire irq_pass,
     input wire [1:0] owner,
     input wire [3:0] inject_apply,
     input wire [12:0] inject_mask,
     input wire wb_pending,
     input wire [3:0] rd_lane_ce,
-    input wire [3:0] rd_lane_ue
+    input wire [3:0] rd_lane_ue,
+    input wire [31:0] rd_data_fixed
 );
   `include "ks_defs.vh"
 
@@ -50,6 +53,7 @@ module ks_mem_port_sva #(
   logic [3:0] prev_mem_we_reg;
   logic [31:0] prev_mem_wdata_reg;
   logic prev_init_done_reg;
+  logic prev_irq_pass_reg;
 
   // Shadow of the read data phase, the write-back's word and the lanes the master wrote.
   logic dphase_read_reg;
@@ -61,6 +65,41 @@ module ks_mem_port_sva #(
   logic [AW-1:0] init_expect_addr_reg;
   logic last_init_grant_reg;
 
+  // The code as the specification's SECDED code section writes it, bit by bit, so the
+  // decoder is checked against the specification function and not against itself.
+  function automatic logic [12:0] spec_encode(input logic [7:0] data);
+    logic [3:0] checks;
+    checks[0] = data[0] ^ data[1] ^ data[3] ^ data[4] ^ data[6];
+    checks[1] = data[0] ^ data[2] ^ data[3] ^ data[5] ^ data[6];
+    checks[2] = data[1] ^ data[2] ^ data[3] ^ data[7];
+    checks[3] = data[4] ^ data[5] ^ data[6] ^ data[7];
+    return {^{data, checks}, checks, data};
+  endfunction
+
+  // Per lane: the received word is a code word, one bit from a code word (whose data is
+  // then the corrected byte), or further away (the received byte stands).
+  logic [ 3:0] lane_clean;
+  logic [ 3:0] lane_single;
+  logic [31:0] lane_single_data;
+
+  always_comb begin
+    for (int lane = 0; lane < 4; lane++) begin
+      logic [12:0] received;
+      logic [12:0] flipped;
+      received = m_ram_rdata[13*lane+:13];
+      lane_clean[lane] = (spec_encode(received[7:0]) == received);
+      lane_single[lane] = 1'b0;
+      lane_single_data[8*lane+:8] = received[7:0];
+      for (int position = 0; position < 13; position++) begin
+        flipped = received ^ (13'd1 << position);
+        if (spec_encode(flipped[7:0]) == flipped) begin
+          lane_single[lane] = 1'b1;
+          lane_single_data[8*lane+:8] = flipped[7:0];
+        end
+      end
+    end
+  end
+
   logic owner_master;
   logic owner_scrub;
   logic owner_wb;
@@ -69,6 +108,8 @@ module ks_mem_port_sva #(
   logic grant_wb;
   logic grant_init;
   logic master_write_granted;
+  logic [3:0] newer_at_dphase;
+  logic [3:0] newer_at_slot;
   logic master_hold_break;
   logic inject_changed;
 
@@ -81,6 +122,14 @@ module ks_mem_port_sva #(
     grant_wb = owner_wb && m_ram_req && m_ram_grant;
     grant_init = owner_init && m_ram_req && m_ram_grant;
     master_write_granted = s_mem_grant && (s_mem_we != 4'b0000);
+    // Lanes a granted master write or init write makes newer in this cycle, at the data
+    // phase's word and at the word of the write-back being tracked.
+    newer_at_dphase = ((master_write_granted && (s_mem_addr == dphase_addr_reg)) ?
+        s_mem_we : 4'b0000) | ((grant_init && (m_ram_addr == dphase_addr_reg)) ?
+        4'b1111 : 4'b0000);
+    newer_at_slot = ((master_write_granted && (s_mem_addr == wb_word_reg)) ?
+        s_mem_we : 4'b0000) | ((grant_init && (m_ram_addr == wb_word_reg)) ?
+        4'b1111 : 4'b0000);
     // A paused master that changes its request breaks its own hold rule; the scrubber
     // forwards it as it is.
     master_hold_break = master_paused_reg && s_mem_req && ((s_mem_addr != prev_mem_addr_reg)
@@ -103,6 +152,7 @@ module ks_mem_port_sva #(
     prev_mem_we_reg <= s_mem_we;
     prev_mem_wdata_reg <= s_mem_wdata;
     prev_init_done_reg <= init_done;
+    prev_irq_pass_reg <= irq_pass;
     dphase_addr_reg <= m_ram_addr;
     if (rst) begin
       ram_waiting_reg <= 1'b0;
@@ -119,20 +169,20 @@ module ks_mem_port_sva #(
       else if (init_done) init_expect_addr_reg <= '0;
     end
     // A write-back can only be found by a data phase with the slot empty; from then on
-    // every master write granted to its word makes those lanes newer.
+    // every master write and every init write granted to its word makes lanes newer.
     if (dphase_read_reg && !wb_pending) begin
       wb_word_reg <= dphase_addr_reg;
       wb_found_lanes_reg <= rd_lane_ce;
-      wb_newer_lanes_reg <= (master_write_granted && (s_mem_addr == dphase_addr_reg)) ?
-          s_mem_we : 4'b0000;
-    end else if (master_write_granted && (s_mem_addr == wb_word_reg)) begin
-      wb_newer_lanes_reg <= wb_newer_lanes_reg | s_mem_we;
+      wb_newer_lanes_reg <= newer_at_dphase;
+    end else begin
+      wb_newer_lanes_reg <= wb_newer_lanes_reg | newer_at_slot;
     end
   end
 
-  // RAM port: an un-granted request keeps its owner and stays the same request, except
-  // that a master owner may withdraw it (then the port carries no request).
-  a_ram_request_held :
+  // Twin of the formal property owner_locked: an un-granted request keeps its owner and
+  // stays the same request, except that a master owner may withdraw it (then the port
+  // carries no request) or change it.
+  a_owner_locked :
   assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
       ram_waiting_reg |-> (owner == prev_owner_reg) && ((owner_master && !s_mem_req) ?
       !m_ram_req : (m_ram_req && ((owner_master && master_hold_break)
@@ -160,6 +210,14 @@ module ks_mem_port_sva #(
   assert property (@(posedge clk) disable iff (!seen_reset_reg)
       (owner_master && s_mem_req && m_ram_grant) |-> s_mem_grant)
   else $error("scrub: master owns a granted RAM request but s_mem_grant is low");
+
+  // Twin of the formal property master_same_cycle: no cycle added while the master owns
+  // the port and requests.
+  a_master_same_cycle :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg)
+      (owner_master && s_mem_req) |-> (s_mem_grant == m_ram_grant) && m_ram_req
+      && (m_ram_addr == s_mem_addr) && (m_ram_we == s_mem_we))
+  else $error("scrub: master request on the port with a grant or request that differs");
 
   a_master_path :
   assert property (@(posedge clk) disable iff (!seen_reset_reg)
@@ -198,13 +256,14 @@ module ks_mem_port_sva #(
   else
     $error("scrub: write-back lanes %b not among the lanes found %b", m_ram_we, wb_found_lanes_reg);
 
-  // No write-back over newer data.
+  // Twin of the formal property wb_no_newer_data: no write-back over newer master or
+  // init data.
   a_wb_no_newer_data :
   assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
       grant_wb |-> ((m_ram_addr == wb_word_reg) && ((m_ram_we & wb_newer_lanes_reg) == 4'b0000)))
   else
     $error(
-        "scrub: write-back of lanes %b to word %h over newer master lanes %b of word %h",
+        "scrub: write-back of lanes %b to word %h over newer lanes %b of word %h",
         m_ram_we,
         m_ram_addr,
         wb_newer_lanes_reg,
@@ -226,6 +285,32 @@ module ks_mem_port_sva #(
       (init_done && !prev_init_done_reg && !prev_rst_reg) |-> last_init_grant_reg)
   else $error("scrub: init_done rose without the grant of the last word");
 
+  // Twins of the formal properties secded_correct and secded_detect, on the four decoders
+  // in every cycle: a code word passes unflagged, a word one bit from a code word is
+  // corrected to its data and flagged correctable, every other word (a double error among
+  // them) is flagged uncorrectable and passed as received, never corrected.
+  a_secded_correct :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg)
+      (rd_data_fixed == lane_single_data) && (rd_lane_ce == lane_single))
+  else
+    $error(
+        "scrub: decoder data %h flags %b, expected %h for correctable lanes %b",
+        rd_data_fixed,
+        rd_lane_ce,
+        lane_single_data,
+        lane_single
+    );
+
+  a_secded_detect :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg)
+      rd_lane_ue == ~(lane_clean | lane_single))
+  else
+    $error(
+        "scrub: decoder uncorrectable flags %b, expected %b",
+        rd_lane_ue,
+        ~(lane_clean | lane_single)
+    );
+
   // Decoder: a lane is never both correctable and uncorrectable.
   a_dec_classes_exclusive :
   assert property (@(posedge clk) disable iff (!seen_reset_reg)
@@ -246,6 +331,8 @@ module ks_mem_port_sva #(
   cover property (@(posedge clk) disable iff (rst) grant_wb && (wb_newer_lanes_reg != 4'b0000));
   c_init_locked_out :
   cover property (@(posedge clk) disable iff (rst) ram_waiting_reg && !init_done && !owner_init);
+  c_irq_pass :
+  cover property (@(posedge clk) disable iff (rst || !seen_reset_reg) irq_pass && !prev_irq_pass_reg);
 
 endmodule
 
@@ -264,11 +351,14 @@ bind kite_scrub ks_mem_port_sva #(
     .m_ram_we(m_ram_we),
     .m_ram_wdata(m_ram_wdata),
     .m_ram_grant(m_ram_grant),
+    .m_ram_rdata(m_ram_rdata),
     .init_done(init_done),
+    .irq_pass(irq_pass),
     .owner(owner),
     .inject_apply(inject_apply),
     .inject_mask(inject_mask),
     .wb_pending(wb_pending),
     .rd_lane_ce(rd_lane_ce),
-    .rd_lane_ue(rd_lane_ue)
+    .rd_lane_ue(rd_lane_ue),
+    .rd_data_fixed(rd_data_fixed)
 );
