@@ -4,8 +4,11 @@ create_clock -name clk -period 20.0 [get_ports clk]
 create_clock -name tck -period 80.0 [get_ports tck]
 
 # clk-side ports: inputs 6 ns after the edge, outputs 6 ns before it.
-set clk_inputs [get_ports {rst m_dbg_grant m_dbg_rvalid m_dbg_rdata* m_dbg_rresp*}]
-set clk_outputs [get_ports {m_dbg_req m_dbg_addr* m_dbg_we* m_dbg_wdata* busy}]
+# sys_status is timed as a clk-domain input, as the subsystem drives it: its
+# path to the first tck synchronizer flop then falls under the clk-to-tck
+# bound below.
+set clk_inputs [get_ports {rst m_dbg_grant m_dbg_rvalid m_dbg_rdata* m_dbg_rresp* sys_status*}]
+set clk_outputs [get_ports {m_dbg_req m_dbg_addr* m_dbg_we* m_dbg_wdata* busy core_rst_req}]
 set_input_delay 6.0 -clock clk $clk_inputs
 set_output_delay 6.0 -clock clk $clk_outputs
 # tck-side ports: the probe drives tms and tdi on the falling edge and samples
@@ -18,7 +21,7 @@ set_false_path -from [get_ports trst_n]
 
 # Environment, as the guard's: a small buffer drives each input, a few gates
 # and a short route load each output.
-set non_clock_inputs [get_ports {rst m_dbg_grant m_dbg_rvalid m_dbg_rdata* m_dbg_rresp* tms tdi trst_n}]
+set non_clock_inputs [get_ports {rst m_dbg_grant m_dbg_rvalid m_dbg_rdata* m_dbg_rresp* sys_status* tms tdi trst_n}]
 set_driving_cell -lib_cell sky130_fd_sc_hd__buf_2 -pin X $non_clock_inputs
 set_load 0.02 [all_outputs]
 # Setup uncertainty covers jitter and post-tree skew, hold uncertainty skew only.
@@ -33,6 +36,8 @@ set_clock_transition 0.15 [get_clocks {clk tck}]
 # clk or 1.5 tck periods after the handshake level can first be caught), and
 # keeps the two synchronizer inputs that set the handshake's latency within the
 # one clk cycle the specification's throughput derivation allows for them.
+# The core-reset request (tck flop to its clk synchronizer) and sys_status
+# (to its tck synchronizers) cross under the same two bounds.
 # Hold has no meaning across.
 set_max_delay 10.0 -from [get_clocks tck] -to [get_clocks clk]
 set_max_delay 10.0 -from [get_clocks clk] -to [get_clocks tck]

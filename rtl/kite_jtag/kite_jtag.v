@@ -1,8 +1,11 @@
 // kite-jtag: a debug TAP whose data registers launch accesses on the guard's
-// bring-up port, across a four-phase handshake between the tck and clk domains.
+// bring-up port, across a four-phase handshake between the tck and clk domains,
+// and hold a core-reset request and read the system's status.
 module kite_jtag #(
-    parameter [31:0] IDCODE = 32'h04B4_A001,
-    parameter integer ADDR_W = 30
+    // Version 1.0 in bits 31:28 (major 31:30, minor 29:28).
+    parameter [31:0] IDCODE = 32'h44B4_A001,
+    parameter integer ADDR_W = 30,
+    parameter integer SYS_STATUS_W = 4
 ) (
     input wire tck,
     input wire tms,
@@ -10,6 +13,7 @@ module kite_jtag #(
     output wire tdo,
     output wire tdo_oe,
     input wire trst_n,
+    input wire [SYS_STATUS_W-1:0] sys_status,
     input wire clk,
     input wire rst,
     output wire m_dbg_req,
@@ -20,7 +24,8 @@ module kite_jtag #(
     input wire m_dbg_rvalid,
     input wire [31:0] m_dbg_rdata,
     input wire [1:0] m_dbg_rresp,
-    output wire busy
+    output wire busy,
+    output wire core_rst_req
 );
   `include "kj_defs.vh"
 
@@ -32,6 +37,9 @@ module kite_jtag #(
     end
     if (ADDR_W < KJ_ADDR_W_MIN || ADDR_W > KJ_ADDR_W_MAX) begin : g_bad_addr_w
       kite_jtag_ADDR_W_out_of_range u_bad_param ();
+    end
+    if (SYS_STATUS_W < KJ_SYS_STATUS_W_MIN || SYS_STATUS_W > KJ_SYS_STATUS_W_MAX) begin : g_bad_status_w
+      kite_jtag_SYS_STATUS_W_out_of_range u_bad_param ();
     end
   endgenerate
 
@@ -54,7 +62,12 @@ module kite_jtag #(
   wire [67:0] dr_value;
   wire [67:0] cap_access;
   wire [37:0] cap_stream;
-  wire [23:0] cap_status;
+  wire [KJ_HOLDER_STATUS_W-1:0] holder_status;
+  wire [KJ_STATUS_LEN-1:0] cap_status;
+  wire [KJ_SYSCTL_LEN-1:0] cap_sysctl;
+  wire [KJ_SYS_STATUS_FIELD_W-1:0] status_field;
+  wire [SYS_STATUS_W-1:0] status_sync;
+  wire core_reset;
   wire req_level;
   wire [ADDR_W-1:0] req_addr;
   wire [3:0] req_we;
@@ -113,6 +126,7 @@ module kite_jtag #(
       .cap_access(cap_access),
       .cap_stream(cap_stream),
       .cap_status(cap_status),
+      .cap_sysctl(cap_sysctl),
       .dr_tdo(dr_tdo),
       .dr_value(dr_value)
   );
@@ -137,7 +151,46 @@ module kite_jtag #(
       .req_wdata(req_wdata),
       .cap_access(cap_access),
       .cap_stream(cap_stream),
-      .cap_status(cap_status)
+      .cap_status(holder_status)
+  );
+
+  // Each status bit is a level of its own, not part of one value, so a
+  // synchronizer per bit is enough.
+  genvar status_bit;
+  generate
+    for (status_bit = 0; status_bit < SYS_STATUS_W; status_bit = status_bit + 1) begin : g_status
+      kj_tck_sync2 u_sync_status (
+          .tck(tck),
+          .tap_rst(tap_rst),
+          .async_in(sys_status[status_bit]),
+          .sync_out(status_sync[status_bit])
+      );
+    end
+  endgenerate
+
+  kj_sysctl #(
+      .SYS_STATUS_W(SYS_STATUS_W)
+  ) u_sysctl (
+      .tck(tck),
+      .tap_rst(tap_rst),
+      .test_logic_reset(test_logic_reset),
+      .update_dr(update_dr),
+      .instruction(instruction),
+      .dr_value(dr_value[1:0]),
+      .status_sync(status_sync),
+      .core_reset(core_reset),
+      .cap_sysctl(cap_sysctl),
+      .status_field(status_field)
+  );
+
+  assign cap_status = {status_field, holder_status};
+
+  // The request's reset is the TAP reset at its source; rst must not drop
+  // it, so its clk-side flops have none.
+  kj_sync2_noreset u_sync_core_reset (
+      .clk(clk),
+      .async_in(core_reset),
+      .sync_out(core_rst_req)
   );
 
   kj_sync2 u_sync_req (

@@ -39,6 +39,9 @@ module kj_clk_master #(
   reg lost_next;
   reg abandoned_reg;
   reg abandoned_next;
+  // busy leaves the block from a flop (a system may use it in another
+  // domain); loaded from the next state, so it moves with the state register.
+  reg busy_reg;
 
   // Data: the request on the port (meaningful while req_reg is high) and the
   // response for the tck side (read only while ack is high, written only at
@@ -141,6 +144,7 @@ module kj_clk_master #(
       ack_reg <= 1'b0;
       lost_reg <= 1'b0;
       abandoned_reg <= 1'b0;
+      busy_reg <= 1'b1;
     end else begin
       state_reg <= state_next;
       flush_count_reg <= flush_count_next;
@@ -148,6 +152,7 @@ module kj_clk_master #(
       ack_reg <= ack_next;
       lost_reg <= lost_next;
       abandoned_reg <= abandoned_next;
+      busy_reg <= (state_next != KJ_MST_IDLE);
     end
   end
 
@@ -176,5 +181,5 @@ module kj_clk_master #(
   assign lost = lost_reg;
   assign resp_rdata = resp_rdata_reg;
   assign resp_code = resp_code_reg;
-  assign busy = (state_reg != KJ_MST_IDLE);
+  assign busy = busy_reg;
 endmodule

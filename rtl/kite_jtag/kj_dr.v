@@ -10,7 +10,8 @@ module kj_dr #(
     input wire shift_dr,
     input wire [67:0] cap_access,
     input wire [37:0] cap_stream,
-    input wire [23:0] cap_status,
+    input wire [31:0] cap_status,
+    input wire [15:0] cap_sysctl,
     output wire dr_tdo,
     output wire [67:0] dr_value
 );
@@ -29,6 +30,7 @@ module kj_dr #(
       KJ_INSN_ACCESS: capture_value = cap_access;
       KJ_INSN_STREAM: capture_value = {{(KJ_DR_MAX_LEN - KJ_STREAM_LEN) {1'b0}}, cap_stream};
       KJ_INSN_STATUS: capture_value = {{(KJ_DR_MAX_LEN - KJ_STATUS_LEN) {1'b0}}, cap_status};
+      KJ_INSN_SYSCTL: capture_value = {{(KJ_DR_MAX_LEN - KJ_SYSCTL_LEN) {1'b0}}, cap_sysctl};
       default: capture_value = {KJ_DR_MAX_LEN{1'b0}};
     endcase
   end
@@ -52,6 +54,10 @@ module kj_dr #(
       KJ_INSN_STATUS: begin
         shifted_value[KJ_DR_MAX_LEN-1:KJ_STATUS_LEN] = {(KJ_DR_MAX_LEN - KJ_STATUS_LEN) {1'b0}};
         shifted_value[KJ_STATUS_LEN-1] = tdi;
+      end
+      KJ_INSN_SYSCTL: begin
+        shifted_value[KJ_DR_MAX_LEN-1:KJ_SYSCTL_LEN] = {(KJ_DR_MAX_LEN - KJ_SYSCTL_LEN) {1'b0}};
+        shifted_value[KJ_SYSCTL_LEN-1] = tdi;
       end
       default: begin
         shifted_value = {{(KJ_DR_MAX_LEN - KJ_BYPASS_LEN) {1'b0}}, tdi};

@@ -12,6 +12,7 @@ module kj_clk_master_sva #(
     input wire [31:0] m_dbg_wdata,
     input wire m_dbg_grant,
     input wire m_dbg_rvalid,
+    input wire [1:0] m_dbg_rresp,
     input wire ack,
     input wire lost,
     input wire load_response,
@@ -94,6 +95,40 @@ module kj_clk_master_sva #(
   assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
     state_reg <= KJ_MST_LOST && busy == (state_reg != KJ_MST_IDLE))
   else $error("kj_clk_master: state %0d", state_reg);
+
+  // Test plan cover points.
+  c_mst_grant_wait :
+  cover property (@(posedge clk) disable iff (rst || !seen_reset_reg) m_dbg_req && !m_dbg_grant);
+
+  c_mst_ack :
+  cover property (@(posedge clk) disable iff (rst || !seen_reset_reg) $rose(ack));
+
+  c_mst_non_okay :
+  cover property (@(posedge clk) disable iff (rst || !seen_reset_reg)
+    load_response && m_dbg_rresp != KJ_RESP_OKAY);
+
+  c_mst_lost :
+  cover property (@(posedge clk) disable iff (rst || !seen_reset_reg) $rose(lost));
+
+  c_mst_abandoned :
+  cover property (@(posedge clk) disable iff (rst || !seen_reset_reg) !$past(
+      rst
+  ) && $past(
+      state_reg
+  ) == KJ_MST_WAIT_RESP && state_reg == KJ_MST_IDLE);
+
+  c_mst_rst_issue :
+  cover property (@(posedge clk) disable iff (!seen_reset_reg) rst && state_reg == KJ_MST_ISSUE);
+
+  c_mst_rst_wait_resp :
+  cover property (@(posedge clk) disable iff (!seen_reset_reg)
+    rst && state_reg == KJ_MST_WAIT_RESP);
+
+  c_mst_rst_ack :
+  cover property (@(posedge clk) disable iff (!seen_reset_reg) rst && state_reg == KJ_MST_ACK);
+
+  c_mst_busy_fall :
+  cover property (@(posedge clk) disable iff (rst || !seen_reset_reg) $fell(busy));
 endmodule
 
 bind kj_clk_master kj_clk_master_sva #(
@@ -108,6 +143,7 @@ bind kj_clk_master kj_clk_master_sva #(
     .m_dbg_wdata(m_dbg_wdata),
     .m_dbg_grant(m_dbg_grant),
     .m_dbg_rvalid(m_dbg_rvalid),
+    .m_dbg_rresp(m_dbg_rresp),
     .ack(ack),
     .lost(lost),
     .load_response(load_response),

@@ -16,6 +16,7 @@ module kj_dr_sva (
       KJ_INSN_ACCESS: selected_length = KJ_ACCESS_LEN;
       KJ_INSN_STREAM: selected_length = KJ_STREAM_LEN;
       KJ_INSN_STATUS: selected_length = KJ_STATUS_LEN;
+      KJ_INSN_SYSCTL: selected_length = KJ_SYSCTL_LEN;
       default: selected_length = KJ_BYPASS_LEN;
     endcase
   endfunction
@@ -45,6 +46,20 @@ module kj_dr_sva (
       instruction
   ) == KJ_BYPASS_LEN |=> dr_value[0] == 1'b0)
   else $error("kj_dr: BYPASS did not capture zero");
+
+  // Test plan cover points: a capture of every register.
+  c_dr_capture_idcode :
+  cover property (@(posedge tck) capture_dr && instruction == KJ_INSN_IDCODE);
+  c_dr_capture_access :
+  cover property (@(posedge tck) capture_dr && instruction == KJ_INSN_ACCESS);
+  c_dr_capture_stream :
+  cover property (@(posedge tck) capture_dr && instruction == KJ_INSN_STREAM);
+  c_dr_capture_status :
+  cover property (@(posedge tck) capture_dr && instruction == KJ_INSN_STATUS);
+  c_dr_capture_sysctl :
+  cover property (@(posedge tck) capture_dr && instruction == KJ_INSN_SYSCTL);
+  c_dr_capture_bypass :
+  cover property (@(posedge tck) capture_dr && selected_length(instruction) == KJ_BYPASS_LEN);
 endmodule
 
 bind kj_dr kj_dr_sva u_kj_dr_sva (.*);

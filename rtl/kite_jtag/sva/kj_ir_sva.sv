@@ -41,6 +41,27 @@ a_ir_capture :
       test_logic_reset
   ) |-> instruction == KJ_INSN_IDCODE)
   else $error("kj_ir: no IDCODE after Test-Logic-Reset");
+
+  function automatic logic listed(input logic [4:0] code);
+    listed = code == KJ_INSN_IDCODE || code == KJ_INSN_ACCESS || code == KJ_INSN_STREAM ||
+        code == KJ_INSN_STATUS || code == KJ_INSN_SYSCTL || code == KJ_INSN_BYPASS;
+  endfunction
+
+  c_ir_unlisted_code :
+  cover property (@(negedge tck) disable iff (tap_rst) $past(
+      update_ir
+  ) && !$past(
+      test_logic_reset
+  ) && !listed(
+      instruction
+  ));
+
+  c_ir_update_sysctl :
+  cover property (@(negedge tck) disable iff (tap_rst) $past(
+      update_ir
+  ) && !$past(
+      test_logic_reset
+  ) && instruction == KJ_INSN_SYSCTL);
 endmodule
 
 bind kj_ir kj_ir_sva u_kj_ir_sva (

@@ -71,6 +71,29 @@ module kj_tap_ctrl_sva (
     update_dr == (state == KJ_TAP_UPDATE_DR) && capture_ir == (state == KJ_TAP_CAPTURE_IR) &&
     shift_ir == (state == KJ_TAP_SHIFT_IR) && update_ir == (state == KJ_TAP_UPDATE_IR))
   else $error("kj_tap_ctrl: a state decode disagrees with state %h", state);
+
+  // Test plan cover points: the paths a host takes besides the plain scan.
+  c_tap_tlr_by_tms :
+  cover property (@(posedge tck) disable iff (tap_rst) advanced_reg && !$past(
+      tap_rst
+  ) && $past(
+      state
+  ) == KJ_TAP_SELECT_IR_SCAN && state == KJ_TAP_TEST_LOGIC_RESET);
+
+  c_tap_exit2_dr_shift :
+  cover property (@(posedge tck) disable iff (tap_rst) advanced_reg && $past(
+      state
+  ) == KJ_TAP_EXIT2_DR && state == KJ_TAP_SHIFT_DR);
+
+  c_tap_exit2_ir_shift :
+  cover property (@(posedge tck) disable iff (tap_rst) advanced_reg && $past(
+      state
+  ) == KJ_TAP_EXIT2_IR && state == KJ_TAP_SHIFT_IR);
+
+  c_tap_update_dr_select :
+  cover property (@(posedge tck) disable iff (tap_rst) advanced_reg && $past(
+      state
+  ) == KJ_TAP_UPDATE_DR && state == KJ_TAP_SELECT_DR_SCAN);
 endmodule
 
 bind kj_tap_ctrl kj_tap_ctrl_sva u_kj_tap_ctrl_sva (.*);
