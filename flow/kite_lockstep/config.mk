@@ -18,6 +18,18 @@ export SYNTH_HDL_FRONTEND = slang
 # Without -noabc the platform's adders become slow ripple chains.
 export SYNTH_ARGS = -noabc
 
+# The two compare units stay apart: each is synthesized as a hierarchy of its own,
+# so no gate or flop of one is shared with, or removed for, the other. Every other
+# module is flattened (no module reaches the size threshold). The names are the
+# front end's names of the two instances' modules; a name that is not found stops
+# synthesis.
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
+export SYNTH_KEEP_MODULES = kl_unit_a$$kite_lockstep.u_unit_a kl_unit_b$$kite_lockstep.u_unit_b
+# After floorplan, each unit's cells and flops are printed; a unit missing or empty
+# stops the flow.
+export POST_FLOORPLAN_TCL = $(KG_ROOT)/flow/kite_lockstep/unit_cells.tcl
+
 # Slow and fast sign-off corners.
 export CORNERS = slow fast
 export SLOW_LIB_FILES = $(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib/sky130_fd_sc_hd__ss_100C_1v60.lib

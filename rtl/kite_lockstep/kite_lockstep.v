@@ -1,6 +1,6 @@
 // kite-lockstep top level: lockstep comparator for a primary and a delayed shadow
-// core. Holds the parameter checks, the packing of both compared output vectors
-// and the input delay line, output delay line, compare and register instances.
+// core. Holds the parameter checks, the packing of both compared output vectors and
+// their complements, and the delay line, compare unit and register instances.
 module kite_lockstep #(
     parameter integer DELAY   = 2,
     parameter integer IN_W    = 35,
@@ -29,10 +29,12 @@ module kite_lockstep #(
     input wire [      31:0] shd_wdata,
     input wire [ AUX_W-1:0] shd_aux,
 
-    // Alarms.
+    // Alarms: the interrupt level and its two-rail copy.
     output wire       mismatch,
     output wire [4:0] mismatch_fields,
     output wire       lockstep_error,
+    output wire       lockstep_error_p,
+    output wire       lockstep_error_n,
 
     // APB completer.
     input  wire        s_apb_psel,
@@ -74,18 +76,36 @@ module kite_lockstep #(
   wire [      CMP_W-1:0] pri_pack;
   wire [      CMP_W-1:0] pri_cmp;
   wire [      CMP_W-1:0] shd_cmp;
-  wire [      CMP_W-1:0] inj_mask;
-  wire [KL_FIELDS_W-1:0] real_fields;
-  wire [KL_FIELDS_W-1:0] test_fields;
-  wire                   inj_qualified;
+  wire [      CMP_W-1:0] pri_cmp_n;
+  wire [      CMP_W-1:0] shd_cmp_n;
+  wire [      CMP_W-1:0] inj_mask_a;
+  wire [      CMP_W-1:0] inj_mask_b;
+  wire                   compare_on;
+  wire [KL_FIELDS_W-1:0] field_en;
+  wire [KL_FIELDS_W-1:0] real_fields_a;
+  wire [KL_FIELDS_W-1:0] test_fields_a;
+  wire                   inj_qualified_a;
+  wire [KL_FIELDS_W-1:0] result_a_fields;
+  wire                   result_a_any;
+  wire [KL_FIELDS_W-1:0] result_a_real;
+  wire [KL_FIELDS_W-1:0] real_fields_b;
+  wire [KL_FIELDS_W-1:0] result_b_real_n;
+  wire [KL_FIELDS_W-1:0] test_fields_b;
+  wire                   inj_qualified_b;
+  wire [KL_FIELDS_W-1:0] result_b_fields_n;
+  wire                   result_b_any_n;
   // The warm-up state is observed only by the bound checkers.
   /* verilator lint_off UNUSEDSIGNAL */
   wire                   armed;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Compared output vectors: request, address, enables, write data, auxiliary.
-  assign pri_pack = {pri_aux, pri_wdata, pri_we, pri_addr, pri_req};
-  assign shd_cmp  = {shd_aux, shd_wdata, shd_we, shd_addr, shd_req};
+  assign pri_pack  = {pri_aux, pri_wdata, pri_we, pri_addr, pri_req};
+  assign shd_cmp   = {shd_aux, shd_wdata, shd_we, shd_addr, shd_req};
+  // Unit B compares the complements, made here outside it, so the two units share no net
+  // inside their hierarchies.
+  assign pri_cmp_n = ~pri_cmp;
+  assign shd_cmp_n = ~shd_cmp;
 
   kl_delay_line #(
       .WIDTH(IN_W),
@@ -109,16 +129,42 @@ module kite_lockstep #(
       .dout(pri_cmp)
   );
 
-  kl_compare #(
+  kl_unit_a #(
       .ADDR_W(ADDR_W),
       .AUX_W (AUX_W)
-  ) u_compare (
+  ) u_unit_a (
+      .clk(clk),
+      .rst(rst),
+      .compare_on(compare_on),
+      .field_en(field_en),
       .pri_cmp(pri_cmp),
       .shd_cmp(shd_cmp),
-      .inj_mask(inj_mask),
-      .real_fields(real_fields),
-      .test_fields(test_fields),
-      .inj_qualified(inj_qualified)
+      .inj_mask(inj_mask_a),
+      .real_enabled(real_fields_a),
+      .test_enabled(test_fields_a),
+      .inj_qualified(inj_qualified_a),
+      .result_fields(result_a_fields),
+      .result_any(result_a_any),
+      .result_real(result_a_real)
+  );
+
+  kl_unit_b #(
+      .ADDR_W(ADDR_W),
+      .AUX_W (AUX_W)
+  ) u_unit_b (
+      .clk(clk),
+      .rst(rst),
+      .compare_on(compare_on),
+      .field_en(field_en),
+      .pri_cmp_n(pri_cmp_n),
+      .shd_cmp_n(shd_cmp_n),
+      .inj_mask(inj_mask_b),
+      .real_enabled(real_fields_b),
+      .test_enabled(test_fields_b),
+      .inj_qualified(inj_qualified_b),
+      .result_fields_n(result_b_fields_n),
+      .result_any_n(result_b_any_n),
+      .result_real_n(result_b_real_n)
   );
 
   kl_regs #(
@@ -137,18 +183,32 @@ module kite_lockstep #(
       .s_apb_prdata(s_apb_prdata),
       .s_apb_pready(s_apb_pready),
       .s_apb_pslverr(s_apb_pslverr),
-      .real_fields(real_fields),
-      .test_fields(test_fields),
-      .inj_qualified(inj_qualified),
+      .real_fields_a(real_fields_a),
+      .test_fields_a(test_fields_a),
+      .inj_qualified_a(inj_qualified_a),
+      .result_a_fields(result_a_fields),
+      .result_a_any(result_a_any),
+      .result_a_real(result_a_real),
+      .real_fields_b(real_fields_b),
+      .test_fields_b(test_fields_b),
+      .inj_qualified_b(inj_qualified_b),
+      .result_b_fields_n(result_b_fields_n),
+      .result_b_any_n(result_b_any_n),
+      .result_b_real_n(result_b_real_n),
       .cmp_pri_req(pri_cmp[KL_CMP_REQ_BIT]),
       .cmp_shd_req(shd_cmp[KL_CMP_REQ_BIT]),
       .cmp_pri_addr(pri_cmp[KL_CMP_ADDR_LSB+:ADDR_W]),
       .cmp_shd_addr(shd_cmp[KL_CMP_ADDR_LSB+:ADDR_W]),
-      .inj_mask(inj_mask),
+      .compare_on(compare_on),
+      .field_en(field_en),
+      .inj_mask_a(inj_mask_a),
+      .inj_mask_b(inj_mask_b),
       .armed(armed),
       .mismatch(mismatch),
       .mismatch_fields(mismatch_fields),
-      .lockstep_error(lockstep_error)
+      .lockstep_error(lockstep_error),
+      .lockstep_error_p(lockstep_error_p),
+      .lockstep_error_n(lockstep_error_n)
   );
 
 endmodule

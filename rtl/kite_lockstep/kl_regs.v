@@ -1,6 +1,6 @@
-// kite-lockstep registers and detection: warm-up, registered compare result,
-// sticky status and error level, saturating count, first-mismatch record,
-// self-test state, cycle counter and the APB completer.
+// kite-lockstep registers and detection: warm-up, cross-check of the two compare units,
+// sticky status and error level, two-rail error pair, saturating count, first-mismatch
+// record, self-test state, cycle counter and the APB completer.
 module kl_regs #(
     parameter integer DELAY   = 2,
     parameter integer ADDR_W  = 30,
@@ -20,21 +20,39 @@ module kl_regs #(
     output wire        s_apb_pready,
     output wire        s_apb_pslverr,
 
-    // Compare results of this cycle and the compared requests and addresses.
-    input wire [       4:0] real_fields,
-    input wire [       4:0] test_fields,
-    input wire              inj_qualified,
+    // Unit A: enabled real and test fields of this cycle, its registered result.
+    input wire [4:0] real_fields_a,
+    input wire [4:0] test_fields_a,
+    input wire       inj_qualified_a,
+    input wire [4:0] result_a_fields,
+    input wire       result_a_any,
+    input wire [4:0] result_a_real,
+
+    // Unit B: enabled real and test fields of this cycle, its registered result (active low).
+    input wire [4:0] real_fields_b,
+    input wire [4:0] test_fields_b,
+    input wire       inj_qualified_b,
+    input wire [4:0] result_b_fields_n,
+    input wire       result_b_any_n,
+    input wire [4:0] result_b_real_n,
+
+    // The compared requests and addresses of this cycle.
     input wire              cmp_pri_req,
     input wire              cmp_shd_req,
     input wire [ADDR_W-1:0] cmp_pri_addr,
     input wire [ADDR_W-1:0] cmp_shd_addr,
 
-    // Self-test inversion, warm-up and alarms.
-    output wire [37+ADDR_W+AUX_W-1:0] inj_mask,
+    // Compare gating and self-test inversion of both units, warm-up and alarms.
+    output wire                       compare_on,
+    output wire [                4:0] field_en,
+    output wire [37+ADDR_W+AUX_W-1:0] inj_mask_a,
+    output wire [37+ADDR_W+AUX_W-1:0] inj_mask_b,
     output wire                       armed,
     output wire                       mismatch,
     output wire [                4:0] mismatch_fields,
-    output wire                       lockstep_error
+    output wire                       lockstep_error,
+    output wire                       lockstep_error_p,
+    output wire                       lockstep_error_n
 );
 
   `include "kl_defs.vh"
@@ -71,17 +89,27 @@ module kl_regs #(
   localparam [REG_SEL_W-1:0] SEL_FIRST_SHD_ADDR = KL_REG_FIRST_SHD_ADDR[11:2];
   localparam [REG_SEL_W-1:0] SEL_INJECT = KL_REG_INJECT[11:2];
   localparam [REG_SEL_W-1:0] SEL_CYCLE = KL_REG_CYCLE[11:2];
+  localparam [REG_SEL_W-1:0] SEL_CHECK = KL_REG_CHECK[11:2];
 
   // Warm-up: counts cycles out of reset up to DELAY, when both pipelines hold
   // post-reset values.
   reg [WARM_W-1:0] warm_count_reg;
   wire [WARM_W-1:0] warm_count_next;
 
-  // Registered compare result.
-  reg mismatch_reg;
-  wire mismatch_next;
-  reg [KL_FIELDS_W-1:0] mismatch_fields_reg;
-  wire [KL_FIELDS_W-1:0] mismatch_fields_next;
+  // Cross-check of the two units' registered results.
+  wire units_disagree;
+  wire cmp_fault_event;
+  wire cmp_fault_error;
+  reg inj_single_reg;
+  wire inj_single_next;
+
+  // Two-rail error pair: its own copy of the error state (equal rails).
+  reg error_p_reg;
+  wire error_p_next;
+  reg error_n_reg;
+  wire error_n_next;
+  wire pair_error;
+  wire pair_error_next;
 
   // Control and status.
   reg [KL_CTRL_W-1:0] ctrl_reg;
@@ -92,6 +120,8 @@ module kl_regs #(
   wire status_injected_next;
   reg status_error_reg;
   wire status_error_next;
+  reg status_cmp_fault_reg;
+  wire status_cmp_fault_next;
   reg [COUNT_W-1:0] count_reg;
   wire [COUNT_W-1:0] count_next;
   reg [STAMP_W-1:0] cycle_reg;
@@ -111,6 +141,10 @@ module kl_regs #(
   wire inj_pending_next;
   reg [KL_INJ_INDEX_W-1:0] inj_index_reg;
   wire [KL_INJ_INDEX_W-1:0] inj_index_next;
+  reg inj_only_a_reg;
+  wire inj_only_a_next;
+  reg inj_only_b_reg;
+  wire inj_only_b_next;
   reg [KL_FIELDS_W-1:0] inj_fields_reg;
   wire [KL_FIELDS_W-1:0] inj_fields_next;
 
@@ -126,25 +160,33 @@ module kl_regs #(
   wire wr_inject;
   wire [KL_INJ_INDEX_W-1:0] wr_inj_index;
   wire wr_inj_arm;
+  wire wr_inj_only_a;
+  wire wr_inj_only_b;
   wire wr_inj_accept;
   wire wr_inj_cancel;
 
   // Detection.
-  wire compare_on;
-  wire [KL_FIELDS_W-1:0] field_en;
-  wire [KL_FIELDS_W-1:0] real_enabled;
-  wire [KL_FIELDS_W-1:0] test_enabled;
+  wire [KL_FIELDS_W-1:0] test_either;
   reg [KL_FIELDS_W-1:0] inj_field;
   wire real_event;
+  wire real_event_b;
   wire inj_applied;
   wire inj_event;
+  wire error_set;
+  wire pair_error_set;
+  wire error_clear;
   wire status_mismatch_kept;
   wire record_now;
   wire [COUNT_W-1:0] count_base;
   wire [CMP_W-1:0] inj_onehot;
 
   // Only the low fields of a write and the word offset of the address carry meaning.
-  wire unused_apb = &{1'b0, s_apb_paddr[1:0], s_apb_pwdata[31:KL_INJ_ARM_BIT+1]};
+  wire unused_apb = &{
+    1'b0,
+    s_apb_paddr[1:0],
+    s_apb_pwdata[31:KL_INJ_ONLY_B_BIT+1],
+    s_apb_pwdata[KL_INJ_ONLY_A_BIT-1:KL_INJ_ARM_BIT+1]
+  };
 
   // APB decode.
   assign apb_access = s_apb_psel & s_apb_penable;
@@ -157,8 +199,11 @@ module kl_regs #(
   assign wr_inject = reg_write & (reg_sel == SEL_INJECT);
   assign wr_inj_index = s_apb_pwdata[KL_INJ_INDEX_LSB+:KL_INJ_INDEX_W];
   assign wr_inj_arm = s_apb_pwdata[KL_INJ_ARM_BIT];
-  // An arm with an index outside the vector is ignored altogether.
-  assign wr_inj_accept = wr_inject & wr_inj_arm & (wr_inj_index < INJ_INDEX_END);
+  assign wr_inj_only_a = s_apb_pwdata[KL_INJ_ONLY_A_BIT];
+  assign wr_inj_only_b = s_apb_pwdata[KL_INJ_ONLY_B_BIT];
+  // An arm with an index outside the vector, or with both ONLY bits set, is ignored.
+  assign wr_inj_accept = wr_inject & wr_inj_arm & (wr_inj_index < INJ_INDEX_END) &
+      ~(wr_inj_only_a & wr_inj_only_b);
   assign wr_inj_cancel = wr_inject & ~wr_inj_arm;
 
   always @* begin
@@ -172,6 +217,7 @@ module kl_regs #(
         read_value[KL_STATUS_MISMATCH_BIT] = status_mismatch_reg;
         read_value[KL_STATUS_INJECTED_BIT] = status_injected_reg;
         read_value[KL_STATUS_ERROR_BIT] = status_error_reg;
+        read_value[KL_STATUS_CMP_FAULT_BIT] = status_cmp_fault_reg;
       end
       SEL_COUNT: read_value[COUNT_W-1:0] = count_reg;
       SEL_FIRST_INFO: begin
@@ -194,9 +240,19 @@ module kl_regs #(
       SEL_INJECT: begin
         read_value[KL_INJ_INDEX_LSB+:KL_INJ_INDEX_W] = inj_index_reg;
         read_value[KL_INJ_PENDING_BIT] = inj_pending_reg;
+        read_value[KL_INJ_ONLY_A_BIT] = inj_only_a_reg;
+        read_value[KL_INJ_ONLY_B_BIT] = inj_only_b_reg;
         read_value[KL_INJ_FIELDS_LSB+:KL_FIELDS_W] = inj_fields_reg;
       end
       SEL_CYCLE: read_value = cycle_reg;
+      SEL_CHECK: begin
+        read_value[KL_CHECK_A_FIELDS_LSB+:KL_FIELDS_W] = result_a_fields;
+        read_value[KL_CHECK_A_ANY_BIT] = result_a_any;
+        read_value[KL_CHECK_B_FIELDS_LSB+:KL_FIELDS_W] = ~result_b_fields_n;
+        read_value[KL_CHECK_B_ANY_BIT] = ~result_b_any_n;
+        read_value[KL_CHECK_ERROR_P_BIT] = error_p_reg;
+        read_value[KL_CHECK_ERROR_N_BIT] = error_n_reg;
+      end
       default: reg_mapped = 1'b0;
     endcase
   end
@@ -215,8 +271,6 @@ module kl_regs #(
   assign field_en = {
     ctrl_reg[KL_CTRL_AUX_EN_BIT], {(KL_FIELDS_W - 1) {ctrl_reg[KL_CTRL_MEM_EN_BIT]}}
   };
-  assign real_enabled = real_fields & field_en;
-  assign test_enabled = test_fields & field_en;
 
   // Field of the self-test index, from registered state only.
   always @* begin
@@ -228,15 +282,25 @@ module kl_regs #(
     else inj_field[KL_FIELD_AUX] = 1'b1;
   end
 
+  // Each unit inverts the chosen bit unless the other unit alone was chosen.
   assign inj_onehot = {{(CMP_W - 1) {1'b0}}, 1'b1} << inj_index_reg;
-  assign inj_mask = inj_pending_reg ? inj_onehot : {CMP_W{1'b0}};
+  assign inj_mask_a = (inj_pending_reg & ~inj_only_b_reg) ? inj_onehot : {CMP_W{1'b0}};
+  assign inj_mask_b = (inj_pending_reg & ~inj_only_a_reg) ? inj_onehot : {CMP_W{1'b0}};
 
-  assign real_event = compare_on & (|real_enabled);
-  assign inj_applied = compare_on & inj_pending_reg & inj_qualified;
-  assign inj_event = inj_applied & (|(test_enabled & inj_field));
+  // The units gate their fields with compare_on; the record and count follow unit A.
+  assign real_event = |real_fields_a;
+  assign real_event_b = |real_fields_b;
+  assign test_either = test_fields_a | test_fields_b;
+  assign inj_applied = compare_on & inj_pending_reg & (inj_qualified_a | inj_qualified_b);
+  assign inj_event = inj_applied & (|(test_either & inj_field));
 
-  assign mismatch_fields_next = compare_on ? (real_enabled | test_enabled) : {KL_FIELDS_W{1'b0}};
-  assign mismatch_next = |mismatch_fields_next;
+  // Cross-check: a result bit equal to its active-low twin is a disagreement. After a
+  // self-test of one unit only the disagreement is expected and alarms only with INJ_ERR.
+  assign units_disagree = (|(result_a_fields ~^ result_b_fields_n)) |
+      (result_a_any ~^ result_b_any_n) | (|(result_a_real ~^ result_b_real_n));
+  assign cmp_fault_event = units_disagree & ~rst;
+  assign cmp_fault_error = cmp_fault_event & (~inj_single_reg | ctrl_reg[KL_CTRL_INJ_ERR_BIT]);
+  assign inj_single_next = inj_applied & (inj_only_a_reg | inj_only_b_reg);
 
   // Status, count and record: the writes of a cycle act first, then its events.
   assign status_mismatch_kept = status_mismatch_reg &
@@ -244,8 +308,21 @@ module kl_regs #(
   assign status_mismatch_next = status_mismatch_kept | real_event;
   assign status_injected_next = (status_injected_reg &
       ~(wr_status & s_apb_pwdata[KL_STATUS_INJECTED_BIT])) | inj_event;
-  assign status_error_next = (status_error_reg & ~(wr_status & s_apb_pwdata[KL_STATUS_ERROR_BIT])) |
-      real_event | (inj_event & ctrl_reg[KL_CTRL_INJ_ERR_BIT]);
+  assign error_set = real_event | (inj_event & ctrl_reg[KL_CTRL_INJ_ERR_BIT]) | cmp_fault_error;
+  assign error_clear = wr_status & s_apb_pwdata[KL_STATUS_ERROR_BIT];
+  assign status_error_next = (status_error_reg & ~error_clear) | error_set;
+  assign status_cmp_fault_next = (status_cmp_fault_reg &
+      ~(wr_status & s_apb_pwdata[KL_STATUS_CMP_FAULT_BIT])) | cmp_fault_event;
+
+  // The pair holds the error state in its own flops: equal rails are an error. Its real
+  // events come from unit B, STATUS.ERROR's from unit A, so neither chain silences both.
+  // The true rail alternates, so a rail stuck at either value breaks the complement.
+  assign pair_error = error_p_reg ~^ error_n_reg;
+  assign pair_error_set = real_event_b | (inj_event & ctrl_reg[KL_CTRL_INJ_ERR_BIT]) |
+      cmp_fault_error;
+  assign pair_error_next = (pair_error & ~error_clear) | pair_error_set;
+  assign error_p_next = ~error_p_reg;
+  assign error_n_next = pair_error_next ? error_p_next : ~error_p_next;
   assign record_now = real_event & ~status_mismatch_kept;
 
   assign count_base = wr_count ? {COUNT_W{1'b0}} : count_reg;
@@ -258,34 +335,44 @@ module kl_regs #(
   assign inj_pending_next = wr_inj_accept ? 1'b1 : (wr_inj_cancel | inj_applied) ? 1'b0 :
       inj_pending_reg;
   assign inj_index_next = wr_inj_accept ? wr_inj_index : inj_index_reg;
-  assign inj_fields_next = inj_applied ? test_enabled : inj_fields_reg;
+  assign inj_only_a_next = wr_inj_accept ? wr_inj_only_a : inj_only_a_reg;
+  assign inj_only_b_next = wr_inj_accept ? wr_inj_only_b : inj_only_b_reg;
+  assign inj_fields_next = inj_applied ? test_either : inj_fields_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       warm_count_reg <= {WARM_W{1'b0}};
-      mismatch_reg <= 1'b0;
-      mismatch_fields_reg <= {KL_FIELDS_W{1'b0}};
+      inj_single_reg <= 1'b0;
+      error_p_reg <= KL_ERROR_P_RESET;
+      error_n_reg <= KL_ERROR_N_RESET;
       ctrl_reg <= KL_CTRL_RESET;
       status_mismatch_reg <= 1'b0;
       status_injected_reg <= 1'b0;
       status_error_reg <= 1'b0;
+      status_cmp_fault_reg <= 1'b0;
       count_reg <= {COUNT_W{1'b0}};
       cycle_reg <= {STAMP_W{1'b0}};
       inj_pending_reg <= 1'b0;
       inj_index_reg <= {KL_INJ_INDEX_W{1'b0}};
+      inj_only_a_reg <= 1'b0;
+      inj_only_b_reg <= 1'b0;
       inj_fields_reg <= {KL_FIELDS_W{1'b0}};
     end else begin
       warm_count_reg <= warm_count_next;
-      mismatch_reg <= mismatch_next;
-      mismatch_fields_reg <= mismatch_fields_next;
+      inj_single_reg <= inj_single_next;
+      error_p_reg <= error_p_next;
+      error_n_reg <= error_n_next;
       ctrl_reg <= ctrl_next;
       status_mismatch_reg <= status_mismatch_next;
       status_injected_reg <= status_injected_next;
       status_error_reg <= status_error_next;
+      status_cmp_fault_reg <= status_cmp_fault_next;
       count_reg <= count_next;
       cycle_reg <= cycle_next;
       inj_pending_reg <= inj_pending_next;
       inj_index_reg <= inj_index_next;
+      inj_only_a_reg <= inj_only_a_next;
+      inj_only_b_reg <= inj_only_b_next;
       inj_fields_reg <= inj_fields_next;
     end
   end
@@ -294,9 +381,9 @@ module kl_regs #(
   // registers show zero while STATUS.MISMATCH is clear, so it needs no reset.
   always @(posedge clk) begin
     if (record_now) begin
-      first_fields_reg <= real_enabled;
-      first_groups_reg[KL_GROUP_MEM] <= |real_enabled[KL_FIELD_WDATA:KL_FIELD_REQ];
-      first_groups_reg[KL_GROUP_AUX] <= real_enabled[KL_FIELD_AUX];
+      first_fields_reg <= real_fields_a;
+      first_groups_reg[KL_GROUP_MEM] <= |real_fields_a[KL_FIELD_WDATA:KL_FIELD_REQ];
+      first_groups_reg[KL_GROUP_AUX] <= real_fields_a[KL_FIELD_AUX];
       first_pri_req_reg <= cmp_pri_req;
       first_shd_req_reg <= cmp_shd_req;
       first_pri_addr_reg <= cmp_pri_addr;
@@ -305,8 +392,11 @@ module kl_regs #(
     end
   end
 
-  assign mismatch = mismatch_reg;
-  assign mismatch_fields = mismatch_fields_reg;
+  // The alarm outputs are unit A's result flops; unit B's checks them.
+  assign mismatch = result_a_any;
+  assign mismatch_fields = result_a_fields;
   assign lockstep_error = status_error_reg;
+  assign lockstep_error_p = error_p_reg;
+  assign lockstep_error_n = error_n_reg;
 
 endmodule

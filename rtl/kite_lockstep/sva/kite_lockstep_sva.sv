@@ -1,5 +1,6 @@
 // Bound checker for kite_lockstep, from the specification's Delay lines, Compare groups,
-// Detection and Registers sections. Models the delayed primary, the warm-up and CTRL from the ports.
+// Redundant compare, Detection and Registers sections. Models the delayed primary, the warm-up,
+// CTRL and both units' results from the ports; checks the units' agreement and the two-rail pair.
 module kite_lockstep_sva #(
     parameter integer DELAY  = 2,
     parameter integer IN_W   = 35,
@@ -23,6 +24,8 @@ module kite_lockstep_sva #(
     input wire mismatch,
     input wire [4:0] mismatch_fields,
     input wire lockstep_error,
+    input wire lockstep_error_p,
+    input wire lockstep_error_n,
     input wire s_apb_psel,
     input wire s_apb_penable,
     input wire s_apb_pwrite,
@@ -31,7 +34,14 @@ module kite_lockstep_sva #(
     input wire [31:0] s_apb_prdata,
     input wire s_apb_pready,
     input wire s_apb_pslverr,
-    input wire [37+ADDR_W+AUX_W-1:0] inj_mask
+    input wire [37+ADDR_W+AUX_W-1:0] inj_mask_a,
+    input wire [37+ADDR_W+AUX_W-1:0] inj_mask_b,
+    input wire [4:0] result_a_fields,
+    input wire result_a_any,
+    input wire [4:0] result_a_real,
+    input wire [4:0] result_b_fields_n,
+    input wire result_b_any_n,
+    input wire [4:0] result_b_real_n
 );
   `include "kl_defs.vh"
 
@@ -41,7 +51,7 @@ module kite_lockstep_sva #(
   localparam integer AUX_LSB = WDATA_LSB + KL_WDATA_W;
   localparam integer HIST_DEPTH = KL_DELAY_MAX;
   // Highest register select of the map; every select above it is unmapped.
-  localparam logic [9:0] SEL_LAST = KL_REG_CYCLE[11:2];
+  localparam logic [9:0] SEL_LAST = KL_REG_CHECK[11:2];
 
   // Simulation-only checker state: the models are valid from the first reset edge, so this
   // one flag needs a known power-up value; the design's own state never relies on one.
@@ -121,19 +131,41 @@ module kite_lockstep_sva #(
   wire req_both = model_pri[0] && shd_now[0];
   wire write_both = req_both && (model_pri[WE_LSB+:4] != 4'b0) && (shd_now[WE_LSB+:4] != 4'b0);
   wire [4:0] model_real = diff_fields(model_pri, shd_now, req_both, write_both) & model_en;
-  wire [4:0] model_test = diff_fields(
-      model_pri ^ inj_mask, shd_now, req_both, write_both
+  wire [4:0] model_test_a = diff_fields(
+      model_pri ^ inj_mask_a, shd_now, req_both, write_both
+  ) & model_en;
+  wire [4:0] model_test_b = diff_fields(
+      model_pri ^ inj_mask_b, shd_now, req_both, write_both
   ) & model_en;
   // A pending self-test's field shows in the test fields only in a cycle that compares it.
-  wire [4:0] inj_field = field_of_mask(inj_mask);
-  wire [4:0] expected_fields = model_on ? (model_real | model_test) : 5'b0;
+  wire [4:0] inj_field = field_of_mask(inj_mask_a | inj_mask_b);
+  wire [4:0] qualified_now = {1'b1, write_both, req_both, req_both, 1'b1};
+  wire [4:0] expected_fields = model_on ? (model_real | model_test_a) : 5'b0;
+  wire [4:0] expected_fields_b = model_on ? (model_real | model_test_b) : 5'b0;
   wire model_real_event = model_on && (model_real != 5'b0);
-  wire model_inj_event = model_on && ((model_test & inj_field) != 5'b0);
-  wire model_error_cause = model_real_event ||
-      (model_inj_event && model_ctrl_reg[KL_CTRL_INJ_ERR_BIT]);
+  wire model_inj_event = model_on && (((model_test_a | model_test_b) & inj_field) != 5'b0);
+  // A self-test of one unit only: exactly one of the two masks is set.
+  wire model_single_applied = model_on && ((inj_mask_a == '0) != (inj_mask_b == '0))
+      && ((inj_field & qualified_now) != 5'b0);
 
   logic [4:0] expected_fields_reg;
-  always_ff @(posedge clk) expected_fields_reg <= expected_fields;
+  logic [4:0] expected_fields_b_reg;
+  logic [4:0] expected_real_reg;
+  logic single_applied_reg;
+  always_ff @(posedge clk) begin
+    expected_fields_reg <= expected_fields;
+    expected_fields_b_reg <= expected_fields_b;
+    expected_real_reg <= model_on ? model_real : 5'b0;
+    single_applied_reg <= !rst && model_single_applied;
+  end
+
+  // Cross-check of the two registered results, as the specification defines a disagreement.
+  wire units_disagree = ((result_a_fields ~^ result_b_fields_n) != 5'b0) ||
+      (result_a_any == result_b_any_n) || ((result_a_real ~^ result_b_real_n) != 5'b0);
+  wire model_cmp_fault = units_disagree && !rst;
+  wire model_error_cause = model_real_event ||
+      (model_inj_event && model_ctrl_reg[KL_CTRL_INJ_ERR_BIT]) ||
+      (model_cmp_fault && (!single_applied_reg || model_ctrl_reg[KL_CTRL_INJ_ERR_BIT]));
 
   a_lockstep_no_alarm_without_cause :
   assert property (@(posedge clk) disable iff (!seen_reset_reg)
@@ -179,8 +211,66 @@ module kite_lockstep_sva #(
   else $error("lockstep: an event did not set lockstep_error");
 
   a_lockstep_inj_mask_onehot0 :
-  assert property (@(posedge clk) disable iff (!seen_reset_reg) $onehot0(inj_mask))
-  else $error("lockstep: inj_mask %h has more than one bit set", inj_mask);
+  assert property (@(posedge clk) disable iff (!seen_reset_reg) $onehot0(
+      inj_mask_a
+  ) && $onehot0(
+      inj_mask_b
+  ) && ((inj_mask_a == '0) || (inj_mask_b == '0) || (inj_mask_a == inj_mask_b)))
+  else $error("lockstep: self-test masks %h %h not one bit of one index", inj_mask_a, inj_mask_b);
+
+  a_lockstep_unit_b_result :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg)
+      (~result_b_fields_n == expected_fields_b_reg)
+      && (result_b_any_n == (expected_fields_b_reg == 5'b0)))
+  else
+    $error(
+        "lockstep: unit B result %b (active low), expected fields %b",
+        result_b_fields_n,
+        expected_fields_b_reg
+    );
+
+  a_lockstep_real_results :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg)
+      (result_a_real == expected_real_reg) && (~result_b_real_n == expected_real_reg))
+  else
+    $error(
+        "lockstep: real results A %b B %b (active low), expected %b",
+        result_a_real,
+        result_b_real_n,
+        expected_real_reg
+    );
+
+  a_lockstep_units_agree :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg)
+      units_disagree |-> single_applied_reg)
+  else
+    $error(
+        "lockstep: units disagree (A %b, B %b active low) without a single-unit self-test",
+        result_a_fields,
+        result_b_fields_n
+    );
+
+  a_lockstep_pair_complement :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg)
+      (lockstep_error_p != lockstep_error_n) == !lockstep_error)
+  else
+    $error(
+        "lockstep: pair %b%b with lockstep_error %b",
+        lockstep_error_p,
+        lockstep_error_n,
+        lockstep_error
+    );
+
+  a_lockstep_pair_alternates :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg)
+      !rst |=> (lockstep_error_p == !$past(
+      lockstep_error_p
+  )))
+  else $error("lockstep: lockstep_error_p did not invert at an edge out of reset");
+
+  a_lockstep_pair_reset :
+  assert property (@(posedge clk) rst |=> !lockstep_error_p && lockstep_error_n)
+  else $error("lockstep: pair %b%b after a reset edge", lockstep_error_p, lockstep_error_n);
 
   a_lockstep_apb_pready :
   assert property (@(posedge clk) disable iff (!seen_reset_reg) s_apb_pready)
@@ -216,10 +306,27 @@ module kite_lockstep_sva #(
     end
   endgenerate
 
+  // Qualified differences per field, and a write of both cores with every field equal.
+  wire [4:0] model_diff = model_on ? model_real : 5'b0;
+  wire model_equal_write = model_on && write_both && (inj_mask_a == '0) && (inj_mask_b == '0)
+      && (model_pri == shd_now);
+
   c_lockstep_real_event :
   cover property (@(posedge clk) model_real_event);
   c_lockstep_inj_event :
   cover property (@(posedge clk) model_inj_event);
+  c_lockstep_equal_write :
+  cover property (@(posedge clk) model_equal_write);
+  c_lockstep_diff_req :
+  cover property (@(posedge clk) model_diff[KL_FIELD_REQ]);
+  c_lockstep_diff_addr :
+  cover property (@(posedge clk) model_diff[KL_FIELD_ADDR]);
+  c_lockstep_diff_we :
+  cover property (@(posedge clk) model_diff[KL_FIELD_WE]);
+  c_lockstep_diff_wdata :
+  cover property (@(posedge clk) model_diff[KL_FIELD_WDATA]);
+  c_lockstep_diff_aux :
+  cover property (@(posedge clk) model_diff[KL_FIELD_AUX]);
 
 endmodule
 
@@ -246,6 +353,8 @@ bind kite_lockstep kite_lockstep_sva #(
     .mismatch(mismatch),
     .mismatch_fields(mismatch_fields),
     .lockstep_error(lockstep_error),
+    .lockstep_error_p(lockstep_error_p),
+    .lockstep_error_n(lockstep_error_n),
     .s_apb_psel(s_apb_psel),
     .s_apb_penable(s_apb_penable),
     .s_apb_pwrite(s_apb_pwrite),
@@ -254,5 +363,12 @@ bind kite_lockstep kite_lockstep_sva #(
     .s_apb_prdata(s_apb_prdata),
     .s_apb_pready(s_apb_pready),
     .s_apb_pslverr(s_apb_pslverr),
-    .inj_mask(inj_mask)
+    .inj_mask_a(inj_mask_a),
+    .inj_mask_b(inj_mask_b),
+    .result_a_fields(result_a_fields),
+    .result_a_any(result_a_any),
+    .result_a_real(result_a_real),
+    .result_b_fields_n(result_b_fields_n),
+    .result_b_any_n(result_b_any_n),
+    .result_b_real_n(result_b_real_n)
 );
