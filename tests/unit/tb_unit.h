@@ -16,6 +16,8 @@ constexpr uint32_t kFaultIllegalBe = 2;
 constexpr uint32_t kFaultAlias = 3;
 constexpr uint32_t kFaultProtected = 4;
 constexpr uint32_t kFaultTimeout = 5;
+// Not a check: a watchpoint matched a transaction record (Watchpoints).
+constexpr uint32_t kFaultWatch = 6;
 
 // Bring-up response codes (Bring-up port: response codes).
 constexpr uint32_t kRespOkay = 0;
@@ -90,13 +92,24 @@ constexpr uint32_t kRegMaxWait = 0x09;
 constexpr uint32_t kRegFaultMask = 0x0A;
 constexpr uint32_t kRegTraceCtrl = 0x0B;
 constexpr uint32_t kRegCycle = 0x0C;
+constexpr uint32_t kRegConfig2 = 0x0D;
+constexpr uint32_t kRegTimeoutLimit = 0x0E;
+constexpr uint32_t kRegTraceCfg = 0x0F;
+constexpr uint32_t kRegWin0Ctrl = 0x10;  // then BASE, LIMIT; window 1 from 0x13
+constexpr uint32_t kRegWinStride = 3;
+constexpr uint32_t kRegWatch0Ctrl = 0x16;  // then ADDR, AMASK, DATA, DMASK; watchpoint 1 from 0x1B
+constexpr uint32_t kRegWatchStride = 5;
+constexpr uint32_t kRegWatchStatus = 0x20;
+constexpr uint32_t kRegCnt0 = 0x21;  // CNT_CORE_GRANT .. CNT_BLOCKED at 0x21 .. 0x25
+constexpr uint32_t kRegLastMapped = 0x25;
 constexpr uint32_t kRegTraceBase = 0x80;
 constexpr uint32_t kRegTraceStride = 4;  // offsets per trace entry; word 3 reads zero
-constexpr uint32_t kIdValue = 0x4B470100u;  // "KG", major version 1, minor 0
-constexpr uint32_t kFaultMaskReset = 0x3E;
-constexpr uint32_t kFaultMaskBits = 0x3E;  // FAULT_MASK [5:1]
+constexpr uint32_t kIdValue = 0x4B470101u;  // "KG", major version 1, minor 1
+constexpr uint32_t kConfig2Value = 0x00050202u;  // 2 windows, 2 watchpoints, 5 counters
+constexpr uint32_t kFaultMaskReset = 0x3E;  // WATCH (bit 6) clear at reset
+constexpr uint32_t kFaultMaskBits = 0x7E;  // FAULT_MASK [6:1]
 constexpr uint32_t kFaultStatusFault = 0x1;  // FAULT_STATUS [0]
-constexpr uint32_t kFaultStatusSticky = 0x3E;  // FAULT_STATUS [5:1]
+constexpr uint32_t kFaultStatusSticky = 0x7E;  // FAULT_STATUS [6:1]
 constexpr uint32_t kFaultCountMax = 65535;  // FAULT_COUNT [15:0], saturating
 constexpr uint32_t kTraceCtrlRearm = 0x1;  // TRACE_CTRL write [0]
 constexpr uint32_t kTraceCtrlFreeze = 0x2;  // TRACE_CTRL write [1]
@@ -107,6 +120,61 @@ constexpr uint32_t kProtectTopMask = 0x7FFFFFFF;  // PROTECT [30:0]
 constexpr int kProtectArmedBit = 31;  // PROTECT [31]
 constexpr int kFaultInfoOwnerBit = 3;  // FAULT_INFO [3]
 constexpr int kFaultInfoWeLsb = 4;  // FAULT_INFO [7:4]
+constexpr int kTraceCtrlTriggeredBit = 1;  // TRACE_CTRL read [1]
+constexpr int kTraceCfgOwnerBit = 2;  // TRACE_CFG [2]
+constexpr int kTraceCfgPostLsb = 8;  // TRACE_CFG [8+TIW-1:8]
+constexpr uint32_t kWinCtrlEnable = 0x1;  // WINn_CTRL [0]
+constexpr uint32_t kWinCtrlLock = 0x2;  // WINn_CTRL [1]
+constexpr uint32_t kWatchCtrlBits = 0x1F;  // WATCHn_CTRL [4:0]
+constexpr uint32_t kWatchEnable = 0x01;
+constexpr uint32_t kWatchReads = 0x02;
+constexpr uint32_t kWatchWrites = 0x04;
+constexpr uint32_t kWatchCore = 0x08;
+constexpr uint32_t kWatchDbg = 0x10;
+
+// Trace capture filter modes (TRACE_CFG [1:0]).
+constexpr uint32_t kFilterAll = 0;
+constexpr uint32_t kFilterWrites = 1;
+constexpr uint32_t kFilterFaults = 2;
+constexpr uint32_t kFilterOwner = 3;
+
+// Run-time timeout limit: legal values are 2 .. TIMEOUT (Run-time timeout limit).
+constexpr uint32_t kTimeoutLimitMin = 2;
+
+// Event counters, in register order (Event counters).
+constexpr int kCounterCount = 5;
+constexpr int kCntCoreGrant = 0;
+constexpr int kCntCorePause = 1;
+constexpr int kCntDbgAccess = 2;
+constexpr int kCntAbort = 3;
+constexpr int kCntBlocked = 4;
+
+// The two write-protect windows as registered state (Write-protect windows): enable bit per
+// window, and each window's bounds [base, limit) in RAM word indices.
+constexpr int kWindowCount = 2;
+struct Windows {
+  uint32_t enable = 0;
+  uint32_t base[kWindowCount] = {0, 0};
+  uint32_t limit[kWindowCount] = {0, 0};
+
+  // A window hit: a write (enables not zero) in the RAM window whose word index lies in an
+  // enabled window; a window with limit <= base is empty.
+  bool hit(bool in_ram, uint32_t we, uint32_t word_index) const {
+    if (!in_ram || we == 0) return false;
+    for (int n = 0; n < kWindowCount; ++n) {
+      if (((enable >> n) & 1u) != 0 && base[n] <= word_index && word_index < limit[n]) {
+        return true;
+      }
+    }
+    return false;
+  }
+
+  // The bus form of the unit interfaces: window n in bits [n*WBW +: WBW].
+  static uint64_t pack(const uint32_t value[kWindowCount], int bound_w) {
+    const uint64_t mask = (uint64_t{1} << bound_w) - 1u;
+    return (value[0] & mask) | ((value[1] & mask) << bound_w);
+  }
+};
 
 // Counts the differences between a model's expected value and the design's actual one and
 // prints the first print_limit of them, each with its cycle (or vector), signal, expected and

@@ -1,6 +1,8 @@
 // Unit test of kg_dbg_port: directed and random host traffic on fixed seeds against an
-// emulated arbiter and register block, every output compared each cycle with a model
-// written from the specification ("Bring-up port", "Unit interfaces", "Reset and idle").
+// emulated arbiter and register block, with the write-protect windows changing around the
+// accept cycle, every output compared each cycle with a model written from the
+// specification ("Bring-up port", "Write-protect windows", "Unit interfaces", "Reset and
+// idle").
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -34,6 +36,8 @@ struct Params {
     return (addr >> ram_words_w()) & ((1u << width) - 1);
   }
   uint32_t ram_index(uint32_t addr) const { return addr & ((1u << ram_words_w()) - 1); }
+  uint32_t ram_words() const { return 1u << ram_words_w(); }
+  int bound_w() const { return ram_words_w() + 1; }
   uint32_t reg_high_field(uint32_t addr) const {
     const int width = addr_w - 3 - static_cast<int>(kRegOffsetBits);
     return (addr >> kRegOffsetBits) & ((1u << width) - 1);
@@ -52,6 +56,7 @@ enum Row {
   kRowRamIllegal,
   kRowRamAlias,
   kRowRamProtected,
+  kRowRamWindow,
   kRowRamOkay,
   kRowRamTimeout,
   kRowCount
@@ -59,7 +64,8 @@ enum Row {
 
 const char* const kRowNames[kRowCount] = {"other window",     "register high bits", "register enables",
                                           "register unmapped", "register mapped",    "RAM illegal enables",
-                                          "RAM alias",         "RAM protected",      "RAM memory OKAY",
+                                          "RAM alias",         "RAM protected",      "RAM window",
+                                          "RAM memory OKAY",
                                           "RAM memory TIMEOUT"};
 
 struct Decision {
@@ -69,7 +75,10 @@ struct Decision {
   Row row;
 };
 
-Decision decide(const Params& params, uint32_t addr, uint32_t we, bool protect_armed) {
+// The request's check in its accept cycle, with the protection state and the windows of that
+// cycle; a window hit is the classifier's PROTECTED, as a protected hit is.
+Decision decide(const Params& params, uint32_t addr, uint32_t we, bool protect_armed,
+                const Windows& windows) {
   const uint32_t window = params.window(addr);
   if (window == kWindowRegs) {
     if (params.reg_high_field(addr) != 0) return {Kind::kLocal, kRespDecode, kFaultNone, kRowRegHigh};
@@ -81,6 +90,8 @@ Decision decide(const Params& params, uint32_t addr, uint32_t we, bool protect_a
   if (params.alias_field(addr) != 0) return {Kind::kLocal, kRespDecode, kFaultAlias, kRowRamAlias};
   if (we != 0 && protect_armed && params.ram_index(addr) < params.protect_top)
     return {Kind::kLocal, kRespBlocked, kFaultProtected, kRowRamProtected};
+  if (windows.hit(true, we, params.ram_index(addr)))
+    return {Kind::kLocal, kRespBlocked, kFaultProtected, kRowRamWindow};
   return {Kind::kMemory, kRespOkay, kFaultNone, kRowRamOkay};
 }
 
@@ -91,6 +102,7 @@ struct PortInputs {
   uint32_t we = 0;
   uint32_t wdata = 0;
   bool protect_armed = false;
+  Windows windows;
   bool dbg_done = false;
   bool dbg_rdata_valid = false;
   uint32_t dbg_rdata = 0;
@@ -160,7 +172,7 @@ class PortModel {
     resp_rdata_ = resp_rdata_next;
     resp_code_ = resp_code_next;
     if (!accept) return kRowCount;
-    const Decision decision = decide(params_, in.addr, in.we, in.protect_armed);
+    const Decision decision = decide(params_, in.addr, in.we, in.protect_armed, in.windows);
     slot_valid_ = true;
     kind_ = decision.kind;
     local_resp_ = decision.resp;
@@ -193,6 +205,7 @@ enum ReqClass {
   kReqRamIllegal,
   kReqRamAlias,
   kReqRamProtected,
+  kReqRamWindow,
   kReqRegRead,
   kReqRegWrite,
   kReqRegEnables,
@@ -251,6 +264,32 @@ class Bench {
     return index;
   }
 
+  // A RAM word index inside, at or just outside a bound of one of the windows.
+  uint32_t window_index() {
+    const int index = static_cast<int>(random() % kWindowCount);
+    const uint32_t base = windows_.base[index];
+    const uint32_t limit = windows_.limit[index];
+    uint32_t word = base;
+    const uint32_t pick = random() % 4;
+    if (pick == 1 && limit > 0) word = limit - 1;
+    if (pick == 2) word = limit;
+    if (pick == 3 && base > 0) word = base - 1;
+    if (pick == 0 && limit > base) word = base + random() % (limit - base);
+    return word & (params_.ram_words() - 1);
+  }
+
+  // A random window configuration: enables, bounds (sometimes empty or the full RAM).
+  void random_windows() {
+    const uint32_t words = params_.ram_words();
+    windows_.enable = random() % 4;
+    for (int index = 0; index < kWindowCount; ++index) {
+      windows_.base[index] = random() % (words + 1);
+      windows_.limit[index] = chance(20) ? words : windows_.base[index] + random() % 9;
+      if (windows_.limit[index] > words) windows_.limit[index] = words;
+      if (chance(10)) windows_.limit[index] = random() % (words + 1);
+    }
+  }
+
   HostRequest make_request(ReqClass request_class) {
     HostRequest request;
     request.wdata = random();
@@ -277,6 +316,10 @@ class Bench {
       case kReqRamProtected:
         request.addr = make_addr(kWindowRam, 0, 0, ram_index(true));
         request.we = legal_write_enables();
+        break;
+      case kReqRamWindow:
+        request.addr = make_addr(kWindowRam, 0, 0, window_index());
+        request.we = chance(80) ? legal_write_enables() : kWeRead;
         break;
       case kReqRegRead:
         request.addr = make_addr(kWindowRegs, 0, 0, random_bits(kRegOffsetBits));
@@ -313,6 +356,7 @@ class Bench {
     in.we = host_request_.we;
     in.wdata = host_request_.wdata;
     in.protect_armed = protect_armed_;
+    in.windows = windows_;
     // Emulated arbiter: completion after the planned wait, or an abort when stuck.
     const bool memory = model_.dreq_valid();
     in.dbg_done = memory && memory_wait_ == (memory_stuck_ ? kAbortAfter : memory_latency_);
@@ -383,6 +427,51 @@ class Bench {
     cycle(false);
   }
 
+  // Bring-up writes into windows: refused at accept with BLOCKED and a PROTECTED event, reads
+  // and writes at the limit served; the windows of the accept cycle decide, so a window
+  // enabled or disabled in the next cycle changes nothing for the request in the slot.
+  void window_directed() {
+    const uint32_t words = params_.ram_words();
+    const uint32_t base = words / 2;
+    windows_ = Windows{};
+    windows_.enable = 2;
+    windows_.base[1] = base;
+    windows_.limit[1] = base + 2;
+    const uint32_t indices[] = {base - 1, base, base + 1, base + 2};
+    for (uint32_t index : indices) {
+      for (uint32_t we : {kWeFull, 0x1u, kWeRead}) {
+        set_memory(0, false);
+        issue(HostRequest{make_addr(kWindowRam, 0, 0, index), we, random()});
+        run_until_idle(64);
+        cycle(false);
+      }
+    }
+    // Full-RAM window 0 with window 1 disabled; then an empty window.
+    windows_ = Windows{};
+    windows_.enable = 1;
+    windows_.limit[0] = words;
+    request(kReqRamWrite, 0, false);
+    windows_.base[0] = base;
+    windows_.limit[0] = base;
+    issue(HostRequest{make_addr(kWindowRam, 0, 0, base), kWeFull, random()});
+    run_until_idle(64);
+    cycle(false);
+    // Changed right after the accept cycle, both ways.
+    for (int enabled_at_accept = 0; enabled_at_accept < 2; ++enabled_at_accept) {
+      windows_ = Windows{};
+      windows_.base[0] = base;
+      windows_.limit[0] = base + 1;
+      windows_.enable = enabled_at_accept;
+      set_memory(2, false);
+      issue(HostRequest{make_addr(kWindowRam, 0, 0, base), kWeFull, random()});
+      cycle(false);
+      windows_.enable ^= 1u;
+      run_until_idle(64);
+      cycle(false);
+    }
+    windows_ = Windows{};
+  }
+
   void directed() {
     cycle(true);
     cycle(true);
@@ -414,6 +503,7 @@ class Bench {
       cycle(false);
     }
     protect_armed_ = true;
+    window_directed();
     // Back-to-back: each next request is presented the cycle after acceptance and held,
     // so it is accepted in the previous one's response cycle.
     const ReqClass chain[] = {kReqRamRead,  kReqRegRead,   kReqRamWrite, kReqOther,  kReqRamIllegal,
@@ -470,6 +560,7 @@ class Bench {
         if (chance(3)) host_req_ = false;
       }
       if (chance(5)) protect_armed_ = !protect_armed_;
+      if (chance(4)) random_windows();
       const uint32_t pick = random() % 100;
       next_stuck_ = pick < 5;
       next_latency_ = pick < 60 ? 0 : (pick < 85 ? 1 + random() % 3 : 4 + random() % 5);
@@ -506,6 +597,9 @@ class Bench {
     top_->s_dbg_we = in.we;
     top_->s_dbg_wdata = in.wdata;
     top_->protect_armed = in.protect_armed;
+    top_->win_enable = in.windows.enable & 3u;
+    top_->win_base = Windows::pack(in.windows.base, params_.bound_w());
+    top_->win_limit = Windows::pack(in.windows.limit, params_.bound_w());
     top_->dbg_done = in.dbg_done;
     top_->dbg_rdata_valid = in.dbg_rdata_valid;
     top_->dbg_rdata = in.dbg_rdata;
@@ -578,6 +672,7 @@ class Bench {
   bool host_req_ = false;
   HostRequest host_request_;
   bool protect_armed_ = false;
+  Windows windows_;
   int decode_plan_ = -1;
   // Emulated arbiter state.
   int memory_wait_ = 0;

@@ -1,6 +1,8 @@
-// kg_req_check unit test: hold rule (a paused write's data included), once-per-request code
-// and zero-latency checking of the core request, directed and random with resets in operation, against an independent model
-// written from the specification (Hold rule and once-per-request, Internal buses).
+// kg_req_check unit test: hold rule (a paused write's data included), once-per-request code,
+// write-protect windows (a window enabled, moved or disabled while a write is paused keeps
+// the held code and permit) and zero-latency checking of the core request, directed and
+// random with resets in operation, against an independent model written from the
+// specification (Hold rule and once-per-request, Write-protect windows, Internal buses).
 #include <cstdint>
 #include <cstdio>
 #include <memory>
@@ -30,14 +32,16 @@ constexpr uint32_t kProtectTop = TB_PROTECT_TOP;
 constexpr uint32_t kAddrMask = (1u << kAddrW) - 1u;
 constexpr uint32_t kWordMask = (1u << kRamWordsW) - 1u;
 constexpr int kWindowLsb = kAddrW - 3;
+constexpr int kBoundW = kRamWordsW + 1;
 
-uint32_t classify_code(uint32_t addr, uint32_t we, bool armed) {
+uint32_t classify_code(uint32_t addr, uint32_t we, bool armed, const Windows& windows) {
   const bool legal = legal_enables(we);
   const bool in_ram = ((addr >> kWindowLsb) & 0x7u) == kWindowRam;
   const uint32_t alias_field = (addr >> kRamWordsW) & ((1u << (kWindowLsb - kRamWordsW)) - 1u);
   if (!legal) return kFaultIllegalBe;
   if (in_ram && alias_field != 0) return kFaultAlias;
   if (in_ram && we != 0 && armed && (addr & kWordMask) < kProtectTop) return kFaultProtected;
+  if (windows.hit(in_ram, we, addr & kWordMask)) return kFaultProtected;
   return kFaultNone;
 }
 
@@ -49,10 +53,11 @@ struct Inputs {
   uint32_t wdata = 0;
   bool grant = false;
   bool armed = false;
+  Windows windows;
 };
 
 struct Outputs {
-  uint32_t valid, addr, we, we_orig, wdata, code, first, hold_break;
+  uint32_t valid, addr, we, we_orig, wdata, code, first, hold_break, permit;
 };
 
 // Registered state of the checker as the specification describes it.
@@ -98,9 +103,10 @@ struct CheckModel {
     } else if (hold_break || drop_pending) {
       out.code = kFaultProtocol;
     } else {
-      out.code = classify_code(in.addr, in.we, in.armed);
+      out.code = classify_code(in.addr, in.we, in.armed, in.windows);
     }
     out.we = out.code == kFaultNone ? in.we : 0;
+    out.permit = in.req && out.code == kFaultNone;
     return out;
   }
 
@@ -153,6 +159,17 @@ class Bench {
       if (model_.data_break(in)) ++data_breaks_;
       if (model_.read_data_change(in)) ++read_data_changes_;
       if (expected.first && expected.code == kFaultProtocol) ++protocol_firsts_;
+      if (expected.valid && expected.first && expected.code == kFaultProtected &&
+          in.windows.hit(true, in.we, in.addr & kWordMask)) {
+        ++window_blocks_;
+      }
+      // A continuation whose code differs from what a first check would give now: the held
+      // code stands against a window or protection change.
+      if (expected.valid && !expected.first &&
+          classify_code(in.addr, in.we, in.armed, in.windows) != expected.code &&
+          expected.code != kFaultProtocol) {
+        ++held_against_change_;
+      }
     }
     model_.edge(in);
     if (in.rst) checking_ = true;
@@ -178,6 +195,8 @@ class Bench {
   long data_breaks() const { return data_breaks_; }
   long read_data_changes() const { return read_data_changes_; }
   long protocol_firsts() const { return protocol_firsts_; }
+  long window_blocks() const { return window_blocks_; }
+  long held_against_change() const { return held_against_change_; }
   const Outputs& last() const { return last_; }
 
  private:
@@ -188,11 +207,15 @@ class Bench {
     dut_->s_core_we_next = in.we;
     dut_->s_core_wdata = in.wdata;
     dut_->protect_armed = in.armed;
+    dut_->win_enable = in.windows.enable & 3u;
+    dut_->win_base = Windows::pack(in.windows.base, kBoundW);
+    dut_->win_limit = Windows::pack(in.windows.limit, kBoundW);
   }
 
   Outputs sample() {
-    last_ = Outputs{dut_->creq_valid, dut_->creq_addr,  dut_->creq_we,    dut_->creq_we_orig,
-                    dut_->creq_wdata, dut_->creq_code,  dut_->creq_first, dut_->creq_hold_break};
+    last_ = Outputs{dut_->creq_valid,      dut_->creq_addr,  dut_->creq_we,
+                    dut_->creq_we_orig,    dut_->creq_wdata, dut_->creq_code,
+                    dut_->creq_first,      dut_->creq_hold_break, dut_->creq_permit};
     return last_;
   }
 
@@ -204,6 +227,7 @@ class Bench {
     check("creq_wdata", exp.wdata, act.wdata, note);
     check("creq_first", exp.first, act.first, note);
     check("creq_hold_break", exp.hold_break, act.hold_break, note);
+    check("creq_permit", exp.permit, act.permit, note);
     if (valid) {
       check("creq_code", exp.code, act.code, note);
       check("creq_we", exp.we, act.we, note);
@@ -230,6 +254,8 @@ class Bench {
   long data_breaks_ = 0;
   long read_data_changes_ = 0;
   long protocol_firsts_ = 0;
+  long window_blocks_ = 0;
+  long held_against_change_ = 0;
 };
 
 Inputs request(uint32_t addr, uint32_t we, bool grant, bool armed = false) {
@@ -242,6 +268,19 @@ Inputs request(uint32_t addr, uint32_t we, bool grant, bool armed = false) {
   in.grant = grant;
   in.armed = armed;
   return in;
+}
+
+Inputs in_windows(Inputs in, const Windows& windows) {
+  in.windows = windows;
+  return in;
+}
+
+Windows one_window(int index, uint32_t base, uint32_t limit) {
+  Windows windows;
+  windows.enable = 1u << index;
+  windows.base[index] = base;
+  windows.limit[index] = limit;
+  return windows;
 }
 
 Inputs idle(bool armed = false) {
@@ -333,6 +372,76 @@ void data_hold_rule(Bench& bench, uint32_t ram_word, uint32_t other_word) {
   }
 }
 
+// Write-protect windows: writes inside, at and outside each bound blocked in their first
+// cycle; a window enabled, moved or disabled while a write is paused leaves the held code and
+// permit; reads are never affected.
+void window_rules(Bench& bench, uint32_t ram_word, uint32_t other_word) {
+  const uint32_t ram_words = kWordMask + 1u;
+  for (int index = 0; index < kWindowCount; ++index) {
+    const Windows window = one_window(index, ram_word, ram_word + 2);
+    for (uint32_t offset : {0u, 1u}) {
+      bench.cycle(in_windows(request(ram_word + offset, 0xF, true), window));
+      bench.expect("creq_code inside a window", kFaultProtected, bench.last().code);
+      bench.expect("creq_we inside a window", 0, bench.last().we);
+      bench.expect("creq_permit inside a window", 0, bench.last().permit);
+    }
+    bench.cycle(in_windows(request(ram_word + 2, 0x1, true), window));
+    bench.expect("creq_code at a window's limit", kFaultNone, bench.last().code);
+    bench.expect("creq_permit at a window's limit", 1, bench.last().permit);
+    bench.cycle(in_windows(request(ram_word - 1, 0x3, true), window));
+    bench.expect("creq_code below a window's base", kFaultNone, bench.last().code);
+    bench.cycle(in_windows(request(ram_word, 0x0, true), window));
+    bench.expect("creq_code for a read inside a window", kFaultNone, bench.last().code);
+    // Aliased: ALIAS first in priority.
+    bench.cycle(in_windows(request((1u << kRamWordsW) | ram_word, 0xF, true), window));
+    bench.expect("creq_code for an aliased write into a window", kFaultAlias, bench.last().code);
+  }
+  // The full RAM and an empty window.
+  const Windows full = one_window(1, 0, ram_words);
+  bench.cycle(in_windows(request(kWordMask, 0xC, true), full));
+  bench.expect("creq_code for the top word in a full-RAM window", kFaultProtected,
+               bench.last().code);
+  const Windows empty = one_window(0, ram_word + 1, ram_word + 1);
+  bench.cycle(in_windows(request(ram_word + 1, 0xF, true), empty));
+  bench.expect("creq_code in an empty window", kFaultNone, bench.last().code);
+
+  // Enabled while a write is paused: the held code and permit stand, the write goes out.
+  const Windows covering = one_window(0, ram_word, ram_word + 1);
+  bench.cycle(request(ram_word, 0xF, false));
+  bench.cycle(in_windows(request(ram_word, 0xF, false), covering));
+  bench.expect("creq_code when a window is enabled mid-pause", kFaultNone, bench.last().code);
+  bench.expect("creq_we when a window is enabled mid-pause", 0xF, bench.last().we);
+  bench.expect("creq_permit when a window is enabled mid-pause", 1, bench.last().permit);
+  bench.cycle(in_windows(request(ram_word, 0xF, true), covering));
+  bench.expect("creq_we granted after a window is enabled", 0xF, bench.last().we);
+  bench.cycle(in_windows(request(ram_word, 0xF, true), covering));
+  bench.expect("creq_code for the next write into the window", kFaultProtected,
+               bench.last().code);
+  // Disabled while a blocked write is paused: PROTECTED stands, the write stays a read.
+  bench.cycle(in_windows(request(ram_word, 0x8, false), covering));
+  bench.cycle(request(ram_word, 0x8, false));
+  bench.expect("creq_code when a window is disabled mid-pause", kFaultProtected,
+               bench.last().code);
+  bench.expect("creq_we when a window is disabled mid-pause", 0, bench.last().we);
+  bench.expect("creq_permit when a window is disabled mid-pause", 0, bench.last().permit);
+  bench.cycle(request(ram_word, 0x8, true));
+  bench.expect("creq_we granted after a window is disabled", 0, bench.last().we);
+  // Moved onto and off a paused write.
+  const Windows elsewhere = one_window(1, other_word, other_word + 1);
+  bench.cycle(in_windows(request(ram_word, 0x4, false), elsewhere));
+  bench.cycle(in_windows(request(ram_word, 0x4, false), one_window(1, ram_word, ram_word + 1)));
+  bench.expect("creq_permit when a window moves onto a paused write", 1, bench.last().permit);
+  bench.cycle(in_windows(request(ram_word, 0x4, true), one_window(1, ram_word, ram_word + 1)));
+  bench.cycle(in_windows(request(other_word, 0x4, false), elsewhere));
+  bench.expect("creq_code inside a moved window", kFaultProtected, bench.last().code);
+  bench.cycle(in_windows(request(other_word, 0x4, true), one_window(1, ram_word, ram_word + 1)));
+  bench.expect("creq_permit when a window moves off a paused write", 0, bench.last().permit);
+  // A hold break under a window: PROTOCOL is first in priority.
+  bench.cycle(in_windows(request(ram_word, 0xF, false), covering));
+  bench.cycle(in_windows(request(other_word, 0xF, true), covering));
+  bench.expect("creq_code for a hold break under a window", kFaultProtocol, bench.last().code);
+}
+
 void directed(Bench& bench) {
   const uint32_t ram_word = 0x10u & kWordMask;
   const uint32_t other_word = 0x21u & kWordMask;
@@ -418,6 +527,8 @@ void directed(Bench& bench) {
     bench.expect("creq_code for an armed read", kFaultNone, bench.last().code);
   }
 
+  window_rules(bench, ram_word, other_word);
+
   // Reset in a pause and with a drop pending: the next request starts clean.
   bench.cycle(request(ram_word, 0xF, false));
   reset(bench, 1);
@@ -435,6 +546,7 @@ void directed(Bench& bench) {
 void random_traffic(Bench& bench, std::mt19937& rng, long cycles) {
   Inputs current = idle();
   bool armed = false;
+  Windows windows;
   bool last_paused = false;
   long reset_left = 0;
   for (long step = 0; step < cycles; ++step) {
@@ -442,9 +554,19 @@ void random_traffic(Bench& bench, std::mt19937& rng, long cycles) {
     const uint32_t grant_percent = phase == 0 ? 90 : phase == 1 ? 50 : phase == 2 ? 15 : 70;
     if (reset_left == 0 && rng() % 3000 == 0) reset_left = 1 + rng() % 3;
     if (rng() % 400 == 0) armed = !armed;
+    if (rng() % 60 == 0) {
+      // A window register write: enable, move or disable a window, at any time.
+      const int index = static_cast<int>(rng() % kWindowCount);
+      windows.enable ^= (rng() % 2) << index;
+      windows.base[index] = rng() % (kWordMask + 2u);
+      windows.limit[index] = rng() % 4 == 0 ? kWordMask + 1u : rng() % (kWordMask + 2u);
+      if (rng() % 2) windows.limit[index] = windows.base[index] + 1 + rng() % 64;
+      windows.limit[index] &= (1u << kBoundW) - 1u;
+    }
     Inputs in = current;
     in.rst = reset_left > 0;
     in.armed = armed;
+    in.windows = windows;
     const bool keep_hold = last_paused && rng() % 100 < 85;
     // A kept request holds its data too, except for a few percent of paused cycles; a
     // paused read's data changes more often, as the rule does not compare it.
@@ -493,6 +615,12 @@ int main(int argc, char** argv) {
                  bench.data_breaks(), bench.read_data_changes());
     ++coverage_holes;
   }
+  if (bench.window_blocks() < 100 || bench.held_against_change() < 20) {
+    std::fprintf(stderr,
+                 "COVERAGE too few window blocks (%ld) or held codes against a change (%ld)\n",
+                 bench.window_blocks(), bench.held_against_change());
+    ++coverage_holes;
+  }
   Verdict verdict;
   verdict.require(bench.errors() == 0, "mismatches");
   verdict.require(coverage_holes == 0, "coverage holes");
@@ -500,7 +628,8 @@ int main(int argc, char** argv) {
   return verdict.finish_line(
       "kg_req_check (ADDR_W %d, RAM_BYTES_LOG2 %d, PROTECT_TOP %u): %ld cycles, %ld hold breaks "
       "(%ld by write data), %ld paused-read data changes, %ld PROTOCOL first cycles, "
-      "%ld mismatches",
+      "%ld window blocks, %ld held codes against a change, %ld mismatches",
       kAddrW, TB_RAM_BYTES_LOG2, kProtectTop, bench.cycles(), bench.hold_breaks(),
-      bench.data_breaks(), bench.read_data_changes(), bench.protocol_firsts(), bench.errors());
+      bench.data_breaks(), bench.read_data_changes(), bench.protocol_firsts(),
+      bench.window_blocks(), bench.held_against_change(), bench.errors());
 }

@@ -1,6 +1,9 @@
-// Unit test of kg_trace and its flop array: directed and random stimulus on fixed seeds,
-// every output compared each cycle with a model written from the specification
-// ("Trace, fault logger and registers", "Unit interfaces", "Reset and idle").
+// Unit test of kg_trace and its flop array: directed and random stimulus on fixed seeds, the
+// capture filter's modes, the post-trigger count (0, 1, TRACE_DEPTH-1 and between), triggers
+// by records, watch hits (fev_w) and refused requests (fev_b), freeze-now and re-arm in the
+// post-trigger state, every output compared each cycle with a model written from the
+// specification ("Trace, fault logger and registers", "Unit interfaces", "Reset and idle").
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -31,18 +34,36 @@ struct Record {
 uint32_t record_code(const Record& record) {
   return (record.word[kCodeWord] >> kCodeShift) & kCodeMask;
 }
+uint32_t record_we(const Record& record) { return record_field(record.word, kRecWeLsb, 4); }
+uint32_t record_owner(const Record& record) { return record_field(record.word, kRecOwnerBit, 1); }
 
-// A refused bring-up request's fault event; every field is zero while it is not valid.
+// The capture filter (TRACE_CFG [2:0]): whether a record is kept.
+bool passes(const Record& record, uint32_t filter) {
+  switch (filter & 3u) {
+    case kFilterWrites:
+      return record_we(record) != 0;
+    case kFilterFaults:
+      return record_code(record) != kFaultNone;
+    case kFilterOwner:
+      return record_owner(record) == ((filter >> 2) & 1u);
+    default:
+      return true;
+  }
+}
+
+// A fault event (a refused bring-up request's fev_b, or a watch hit's fev_w); every field is
+// zero while it is not valid.
 struct FaultEvent {
   bool valid = false;
   uint32_t code = 0;
   uint32_t addr = 0;
   uint32_t we = 0;
+  uint32_t owner = kOwnerDbg;
 
   uint64_t bits() const {
     if (!valid) return 0;
     return (1ull << kFevValidBit) | (static_cast<uint64_t>(code & kCodeMask) << kFevCodeLsb) |
-           (static_cast<uint64_t>(kOwnerDbg) << kFevOwnerBit) |
+           (static_cast<uint64_t>(owner & 1u) << kFevOwnerBit) |
            (static_cast<uint64_t>(addr & kFevAddrMask) << kFevAddrLsb) | (we & 0xF);
   }
 };
@@ -52,19 +73,26 @@ struct TraceInputs {
   bool rec_valid = false;
   Record rec = {{0, 0, 0}};
   FaultEvent fev_b;
+  FaultEvent fev_w;
   uint8_t fault_mask = kFaultMaskReset;
+  uint32_t filter = 0;
+  uint32_t post_count = 0;
   bool rearm = false;
   bool freeze = false;
   uint32_t rd_index = 0;
   uint32_t rd_word = 0;
 };
 
-// Independent model: the trace as an ordered list, oldest first.
+// Independent model: the trace as an ordered list of kept entries, oldest first, and its
+// three states.
 class TraceModel {
  public:
   explicit TraceModel(int depth) : depth_(depth) {}
 
-  bool frozen() const { return frozen_; }
+  bool frozen() const { return state_ == State::kFrozen; }
+  bool triggered() const { return state_ == State::kPost; }
+  bool armed() const { return state_ == State::kArmed; }
+  uint32_t post_left() const { return post_left_; }
   uint32_t count() const { return static_cast<uint32_t>(entries_.size()); }
   bool full() const { return static_cast<int>(entries_.size()) == depth_; }
 
@@ -73,33 +101,71 @@ class TraceModel {
     return entries_[index].word[word];
   }
 
-  // The edge ending the cycle: re-arm; otherwise, if armed, the record (which may freeze)
-  // and then a reported fev_b (which freezes); then freeze-now.
+  static bool reported(const FaultEvent& event, uint8_t mask) {
+    return event.valid && event.code != 0 && ((mask >> event.code) & 1u) != 0;
+  }
+  static bool record_triggers(const TraceInputs& in) {
+    const uint32_t code = record_code(in.rec);
+    return in.rec_valid && code != 0 && ((in.fault_mask >> code) & 1u) != 0;
+  }
+  static bool trigger(const TraceInputs& in) {
+    return record_triggers(in) || reported(in.fev_w, in.fault_mask) ||
+           reported(in.fev_b, in.fault_mask);
+  }
+
+  // The edge ending the cycle, in the specification's order: re-arm; otherwise the armed
+  // state (the record, then the trigger) or the post-trigger state; then freeze-now.
   void step(const TraceInputs& in) {
     if (in.rst) {
       entries_.clear();
-      frozen_ = false;
+      state_ = State::kArmed;
+      post_left_ = 0;
       return;
     }
     if (in.rearm) {
       entries_.clear();
-      frozen_ = false;
-    } else if (!frozen_) {
-      if (in.rec_valid) {
-        if (full()) entries_.pop_front();
-        entries_.push_back(in.rec);
-        const uint32_t code = record_code(in.rec);
-        if (code != 0 && ((in.fault_mask >> code) & 1)) frozen_ = true;
+      state_ = State::kArmed;
+    } else if (state_ == State::kArmed) {
+      if (in.rec_valid) land(in, passes(in.rec, in.filter) || record_triggers(in));
+      if (trigger(in)) {
+        if (in.post_count == 0) {
+          state_ = State::kFrozen;
+        } else {
+          state_ = State::kPost;
+          post_left_ = in.post_count;
+        }
       }
-      if (in.fev_b.valid && ((in.fault_mask >> in.fev_b.code) & 1)) frozen_ = true;
+    } else if (state_ == State::kPost) {
+      if (in.rec_valid) {
+        const bool kept = passes(in.rec, in.filter);
+        land(in, kept);
+        if (kept && --post_left_ == 0) state_ = State::kFrozen;
+      }
     }
-    if (in.freeze) frozen_ = true;
+    if (in.freeze) state_ = State::kFrozen;
   }
 
  private:
+  enum class State { kArmed, kPost, kFrozen };
+
+  // Every record of an unfrozen trace lands in the slot after the newest entry. A kept one
+  // becomes the newest entry (up to TRACE_DEPTH in mode 0, TRACE_DEPTH-1 otherwise, the
+  // oldest discarded); a dropped one is not counted but overwrites the oldest entry of a
+  // trace that holds TRACE_DEPTH.
+  void land(const TraceInputs& in, bool kept) {
+    const size_t cap = (in.filter & 3u) == kFilterAll ? depth_ : depth_ - 1;
+    if (kept) {
+      entries_.push_back(in.rec);
+      while (entries_.size() > cap) entries_.pop_front();
+    } else if (static_cast<int>(entries_.size()) == depth_) {
+      entries_.pop_front();
+    }
+  }
+
   int depth_;
   std::deque<Record> entries_;
-  bool frozen_ = false;
+  State state_ = State::kArmed;
+  uint32_t post_left_ = 0;
 };
 
 struct Coverage {
@@ -117,6 +183,15 @@ struct Coverage {
   long fev_masked = 0;        // fev_b whose code is masked, armed trace
   long fev_with_rearm = 0;    // reported fev_b in a re-arm cycle
   long fev_while_frozen = 0;  // fev_b on a frozen trace
+  long filter_drops = 0;       // a record dropped by the filter, armed or post-trigger
+  long post_records = 0;       // a record kept in the post-trigger state
+  long post_freezes = 0;       // the last of the N post-trigger records
+  long post_freeze_now = 0;    // freeze-now in the post-trigger state
+  long post_rearm = 0;         // re-arm in the post-trigger state
+  long post_faults = 0;        // a reported fault in the post-trigger state (no re-trigger)
+  long trigger_filtered = 0;   // a triggering record the filter would drop, stored
+  long watch_triggers = 0;     // a reported fev_w triggers an armed trace
+  long drop_on_full = 0;       // a dropped record on a trace holding TRACE_DEPTH entries
 };
 
 class Bench {
@@ -136,6 +211,163 @@ class Bench {
     event.addr = random();
     event.we = random() & 0xF;
     return event;
+  }
+
+  FaultEvent make_watch_event() {
+    FaultEvent event = make_fev(kFaultWatch);
+    event.owner = random() & 1u;
+    return event;
+  }
+
+  // A record with the given code, requested enables and owner.
+  Record make_record(uint32_t code, uint32_t we, uint32_t owner) {
+    Record record = make_record(code);
+    record.word[kRecWeLsb / 32] &= ~0xFu;
+    record.word[kRecWeLsb / 32] |= we & 0xFu;
+    record.word[kRecOwnerBit / 32] &= ~(1u << (kRecOwnerBit % 32));
+    record.word[kRecOwnerBit / 32] |= (owner & 1u) << (kRecOwnerBit % 32);
+    return record;
+  }
+
+  void record_with(const Record& rec, bool sweep) {
+    TraceInputs in = idle();
+    in.rec_valid = true;
+    in.rec = rec;
+    cycle(in, sweep);
+  }
+
+  // The model's post-trigger state against the directed plan.
+  void expect_triggered(const char* what, bool triggered) {
+    if (model_.triggered() == triggered) return;
+    const std::string context = " (directed step '" + std::string(what) + "', model state)";
+    mismatches_.check(cycle_, "triggered", triggered, model_.triggered(), context.c_str());
+  }
+
+  // Release 1.1: filter modes, post-trigger count, watch triggers.
+  void directed_filter_post() {
+    const uint32_t depth = static_cast<uint32_t>(depth_);
+    TraceInputs rearm = idle();
+    rearm.rearm = true;
+    mask_ = static_cast<uint8_t>(kFaultMaskReset | (1u << kFaultWatch));
+    cycle(rearm, false);
+    // Each mode: two kept and two dropped records.
+    filter_ = kFilterWrites;
+    record_with(make_record(0, 0xF, 0), true);
+    record_with(make_record(0, 0x0, 0), true);
+    record_with(make_record(0, 0x3, 1), true);
+    record_with(make_record(0, 0x0, 1), true);
+    expect_state("filter writes", false, depth - 1 < 2 ? depth - 1 : 2);
+    cycle(rearm, false);
+    filter_ = kFilterFaults;
+    mask_ = 0;
+    record_with(make_record(kFaultAlias, 0x0, 0), true);
+    record_with(make_record(0, 0xF, 0), true);
+    record_with(make_record(kFaultTimeout, 0x0, 1), true);
+    record_with(make_record(0, 0x0, 1), true);
+    expect_state("filter faults", false, depth - 1 < 2 ? depth - 1 : 2);
+    cycle(rearm, false);
+    for (uint32_t owner = 0; owner < 2; ++owner) {
+      filter_ = kFilterOwner | (owner << kTraceCfgOwnerBit);
+      record_with(make_record(0, 0xF, owner), true);
+      record_with(make_record(0, 0xF, owner ^ 1u), true);
+      record_with(make_record(0, 0x0, owner), true);
+      expect_state("filter owner", false, depth - 1 < 2 ? depth - 1 : 2);
+      cycle(rearm, false);
+    }
+    // A filtered trace keeps TRACE_DEPTH-1; a trace filled in mode 0 loses its oldest entry
+    // at the next record, kept or dropped.
+    filter_ = kFilterWrites;
+    for (uint32_t index = 0; index < depth + 2; ++index) record_with(make_record(0, 0xF, 0), true);
+    expect_state("filtered fill", false, depth - 1);
+    filter_ = kFilterAll;
+    cycle(rearm, false);
+    for (uint32_t index = 0; index < depth; ++index) record_with(make_record(0, 0xF, 0), false);
+    filter_ = kFilterWrites;
+    record_with(make_record(0, 0x0, 0), true);
+    expect_state("dropped record on a full trace", false, depth - 1);
+    filter_ = kFilterAll;
+    cycle(rearm, false);
+    for (uint32_t index = 0; index < depth; ++index) record_with(make_record(0, 0xF, 0), false);
+    filter_ = kFilterOwner;
+    record_with(make_record(0, 0xF, 0), true);
+    expect_state("kept record on a full trace", false, depth - 1);
+    // A trigger the filter would drop is stored; N = 0 freezes at once.
+    mask_ = static_cast<uint8_t>(kFaultMaskReset | (1u << kFaultWatch));
+    filter_ = kFilterOwner | (1u << kTraceCfgOwnerBit);
+    cycle(rearm, false);
+    record_with(make_record(0, 0xF, 1), false);
+    record_with(make_record(kFaultIllegalBe, 0x6, 0), true);
+    expect_state("trigger the filter would drop", true, depth - 1 < 2 ? depth - 1 : 2);
+    // Post-trigger counts 1, TRACE_DEPTH-1 and between, under a filter.
+    const uint32_t counts[] = {1u, depth - 1, depth / 2};
+    for (uint32_t n : counts) {
+      if (n == 0) continue;
+      post_ = n;
+      filter_ = kFilterWrites;
+      cycle(rearm, false);
+      for (int index = 0; index < 3; ++index) record_with(make_record(0, 0xF, 0), false);
+      record_with(make_record(kFaultProtected, 0x1, 0), true);
+      expect_triggered("post-trigger entered", true);
+      post_ = 0;  // a later TRACE_CFG write does not change the phase in progress
+      for (uint32_t index = 0; index < n; ++index) {
+        record_with(make_record(0, 0x0, 0), false);  // dropped, not counted
+        if (index == 0) {
+          TraceInputs fault = idle();
+          fault.fev_b = make_fev(kFaultAlias);
+          cycle(fault, false);  // a fault in the post-trigger state does not re-trigger
+        }
+        record_with(make_record(0, 0xC, 1), index + 1 == n);
+      }
+      expect_state("post-trigger frozen at N", true,
+                   std::min(depth - 1, 3u + 1u + n));
+    }
+    // A watch hit (fev_w) triggers, with its mask bit; N = 1 then one more kept record.
+    post_ = 1;
+    filter_ = kFilterAll;
+    cycle(rearm, false);
+    record_with(make_record(0, 0xF, 0), false);
+    TraceInputs watch = idle();
+    watch.fev_w = make_watch_event();
+    watch.rec_valid = true;
+    watch.rec = make_record(0, 0x0, 1);
+    cycle(watch, true);
+    expect_triggered("watch trigger", true);
+    record_with(make_record(0, 0x0, 0), true);
+    expect_state("watch trigger, N 1", true, std::min(depth, 3u));
+    // A masked watch hit does not trigger.
+    mask_ = kFaultMaskReset;
+    cycle(rearm, false);
+    watch.rec_valid = false;
+    cycle(watch, true);
+    expect_state("masked watch hit", false, 0);
+    // Freeze-now and re-arm in the post-trigger state.
+    mask_ = static_cast<uint8_t>(kFaultMaskReset | (1u << kFaultWatch));
+    post_ = depth - 1;
+    TraceInputs refused = idle();
+    refused.fev_b = make_fev(kFaultProtected);
+    cycle(refused, false);
+    expect_triggered("post-trigger by fev_b", true);
+    TraceInputs freeze = idle();
+    freeze.freeze = true;
+    freeze.rec_valid = true;
+    freeze.rec = make_record(0, 0xF, 0);
+    cycle(freeze, true);
+    expect_state("freeze-now in post-trigger", true, 1);
+    cycle(rearm, false);
+    cycle(refused, false);
+    rearm.rec_valid = true;
+    rearm.rec = make_record(kFaultAlias, 0, 0);
+    cycle(rearm, true);
+    expect_state("re-arm in post-trigger", false, 0);
+    rearm.rec_valid = false;
+    // Reset in the post-trigger state.
+    cycle(refused, false);
+    reset(1);
+    expect_state("reset in post-trigger", false, 0);
+    post_ = 0;
+    filter_ = kFilterAll;
+    mask_ = kFaultMaskReset;
+    cycle(rearm, false);
   }
 
   Record make_record(uint32_t code) {
@@ -175,6 +407,8 @@ class Bench {
   TraceInputs idle() {
     TraceInputs in;
     in.fault_mask = mask_;
+    in.filter = filter_;
+    in.post_count = post_;
     in.rd_index = random() % depth_;
     in.rd_word = random() % 4;
     return in;
@@ -334,10 +568,16 @@ class Bench {
   void random_phase(long cycles) {
     for (long index = 0; index < cycles && mismatches_.count() < kMaxMismatches; ++index) {
       if (index % 97 == 0) mask_ = static_cast<uint8_t>(random());
+      if (index % 211 == 0) filter_ = random() & 7u;
+      if (index % 157 == 0) {
+        const uint32_t pick = random() % 4;
+        post_ = pick == 0 ? 0 : pick == 1 ? depth_ - 1 : random() % depth_;
+      }
       TraceInputs in = idle();
       in.rec_valid = chance(60);
       in.rec = make_record(chance(85) ? 0 : 1 + random() % kFaultTimeout);
       if (chance(4)) in.fev_b = make_fev(1 + random() % kFaultTimeout);
+      if (chance(3)) in.fev_w = make_watch_event();
       in.rearm = chance(model_.frozen() ? 8 : 2);
       in.freeze = chance(1);
       in.rst = chance(1) && chance(40);
@@ -354,6 +594,11 @@ class Bench {
                 coverage_.ignored_while_frozen, coverage_.rearm_with_record, coverage_.freeze_with_record,
                 coverage_.resets_in_operation, coverage_.nonzero_reads, coverage_.fev_freezes,
                 coverage_.fev_with_record, coverage_.fev_masked, coverage_.fev_with_rearm, coverage_.fev_while_frozen);
+    std::printf("  filter drops %ld (%ld on a full trace), triggers the filter would drop %ld, watch triggers %ld; "
+                "post-trigger: %ld records, %ld freezes at N, %ld freeze-now, %ld re-arm, %ld faults\n",
+                coverage_.filter_drops, coverage_.drop_on_full, coverage_.trigger_filtered,
+                coverage_.watch_triggers, coverage_.post_records, coverage_.post_freezes,
+                coverage_.post_freeze_now, coverage_.post_rearm, coverage_.post_faults);
     const long required[] = {coverage_.wraps,
                              coverage_.fault_freezes,
                              coverage_.masked_faults,
@@ -366,7 +611,16 @@ class Bench {
                              coverage_.fev_with_record,
                              coverage_.fev_masked,
                              coverage_.fev_with_rearm,
-                             coverage_.fev_while_frozen};
+                             coverage_.fev_while_frozen,
+                             coverage_.filter_drops,
+                             coverage_.drop_on_full,
+                             coverage_.trigger_filtered,
+                             coverage_.watch_triggers,
+                             coverage_.post_records,
+                             coverage_.post_freezes,
+                             coverage_.post_freeze_now,
+                             coverage_.post_rearm,
+                             coverage_.post_faults};
     Verdict verdict;
     for (long hits : required) verdict.require(hits != 0, "a required case was never exercised");
     verdict.require(mismatches_.count() == 0, std::to_string(mismatches_.count()) + " mismatches");
@@ -378,6 +632,9 @@ class Bench {
     top_->rst = in.rst;
     top_->rec_valid = in.rec_valid;
     top_->fev_b = in.fev_b.bits();
+    top_->fev_w = in.fev_w.bits();
+    top_->filter = in.filter;
+    top_->post_count = in.post_count;
     for (int word = 0; word < kRecWords; ++word) top_->rec_data[word] = in.rec.word[word];
     top_->fault_mask = in.fault_mask;
     top_->rearm = in.rearm;
@@ -395,6 +652,7 @@ class Bench {
 
   void compare(uint32_t index, uint32_t word) {
     check("frozen", model_.frozen(), top_->frozen, index, word);
+    check("triggered", model_.triggered(), top_->triggered, index, word);
     check("count", model_.count(), top_->count, index, word);
     const uint32_t expected = model_.read(index, word);
     check("rd_data", expected, top_->rd_data, index, word);
@@ -431,6 +689,26 @@ class Bench {
       if (in.freeze) ++coverage_.freeze_with_record;
     }
     if (in.rec_valid && !in.rearm && model_.frozen()) ++coverage_.ignored_while_frozen;
+    if (!in.rearm && !model_.frozen() && in.rec_valid) {
+      const bool pass = passes(in.rec, in.filter);
+      if (!pass && !(model_.armed() && TraceModel::record_triggers(in))) {
+        ++coverage_.filter_drops;
+        if (model_.full()) ++coverage_.drop_on_full;
+      }
+      if (model_.armed() && !pass && TraceModel::record_triggers(in)) ++coverage_.trigger_filtered;
+      if (model_.triggered() && pass) {
+        ++coverage_.post_records;
+        if (model_.post_left() == 1) ++coverage_.post_freezes;
+      }
+    }
+    if (model_.triggered()) {
+      if (in.freeze && !in.rearm) ++coverage_.post_freeze_now;
+      if (in.rearm) ++coverage_.post_rearm;
+      if (!in.rearm && TraceModel::trigger(in)) ++coverage_.post_faults;
+    }
+    if (model_.armed() && !in.rearm && TraceModel::reported(in.fev_w, in.fault_mask)) {
+      ++coverage_.watch_triggers;
+    }
     if (in.fev_b.valid) {
       const bool fev_enabled = (in.fault_mask >> in.fev_b.code) & 1;
       const bool record_freezes = in.rec_valid && enabled;
@@ -453,6 +731,8 @@ class Bench {
   int depth_;
   std::mt19937 rng_;
   uint8_t mask_ = kFaultMaskReset;
+  uint32_t filter_ = 0;
+  uint32_t post_ = 0;
   bool checking_ = false;
   long cycle_ = 0;
   MismatchLog mismatches_{"cycle", kMaxMismatches};
@@ -472,6 +752,7 @@ int main(int argc, char** argv) {
   }
   Bench bench(context.get(), depth, seed);
   bench.directed();
-  bench.random_phase(30000);
+  bench.directed_filter_post();
+  bench.random_phase(60000);
   return bench.finish();
 }
