@@ -78,6 +78,26 @@
 #   fault (and fault_code) sticky until write-one-to-clear or reset
 #       kg_units regs: regs_fault_sticky                    kg_regs_sva a_regs_fault_sticky,
 #                                                           a_regs_fault_model
+#   release 1.1: no write into a write-protect window, as the window stood when the request
+#   was first checked (core first cycle, bring-up accept cycle), reaches m_mem_we
+#       kite_guard window, window_small: window_no_write    kg_programmed_sva a_prog_no_window_write
+#   release 1.1: the run-time timeout limit takes exactly the legal TIMEOUT_LIMIT writes, the
+#   abort comes when the count reaches the limit in force (a change while waiting included),
+#   exactly at the programmed count when held through the wait, with no request in it
+#       kite_guard abort, abort_small: abort_limit_value, abort_exact, abort_at_held_limit,
+#                                      abort_no_req         kg_programmed_sva a_prog_limit,
+#                                                           a_prog_abort_at_limit,
+#                                                           a_prog_abort_exact, a_prog_abort_no_req
+#       kg_units watchdog_limit, watchdog_limit_small: limit_value, limit_count,
+#                                      limit_abort_at_limit, limit_abort_exact, limit_in_range
+#                                                           kg_programmed_sva a_prog_limit,
+#                                                           a_prog_abort_at_limit, a_prog_abort_exact
+#   release 1.1: the watch registers never change the access (two copies of the guard whose
+#   watch register writes differ: memory port, core and bring-up handshakes equal)
+#       kite_guard watch, watch_small: watch_port_equal, watch_core_equal, watch_dbg_equal
+#                                                           twin text in formal/twins_1_1.svh
+#                                                           (a_twin_watch_port_unchanged), for
+#                                                           kg_formal_twins_sva; not yet bound
 #
 # kite_guard cover_small (bounded cover, smtbmc) reaches the abort with a grant in the same
 # cycle, a bring-up TIMEOUT response, a blocked protected write, a protected write by a
@@ -87,12 +107,18 @@
 # cover_bringup reaches those three under the bring-up environment at the proofs' parameters
 # (a bring-up RAM access answered at the bound with the core requesting, a core pause for it,
 # and the end of the idle window with rst low and no request since reset).
+# kite_guard cover_1_1 (bounded cover, smtbmc, TIMEOUT 4) reaches a core and a bring-up write
+# blocked by a window, a window enabled over a paused write that still goes out, an abort at a
+# programmed limit below TIMEOUT and one after a change while waiting, and a watch hit;
+# watch_cover reaches two copies whose watch hits differ.
 
 SBY ?= sby
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_TOP_TASKS := safe safe_default pause abort stable hold idle latency cost safe_small abort_small \
-	stable_small hold_small cover_small cover_bringup
-FORMAL_UNIT_TASKS := watchdog watchdog_min arbiter dbg_port trace trace_min regs
+	stable_small hold_small cover_small cover_bringup window window_small watch watch_small \
+	cover_1_1 watch_cover
+FORMAL_UNIT_TASKS := watchdog watchdog_min watchdog_limit watchdog_limit_small arbiter dbg_port \
+	trace trace_min regs
 FORMAL_PROOFS := $(addprefix kite_guard_,$(FORMAL_TOP_TASKS)) $(addprefix kg_units_,$(FORMAL_UNIT_TASKS))
 FORMAL_SRCS := $(RTL_SRCS) rtl/kg_defs.vh $(wildcard formal/*.sv formal/*.sby)
 

@@ -1,6 +1,7 @@
 // Formal harness for kg_watchdog: the abort comes exactly after TIMEOUT consecutive
-// un-granted cycles. Request and grant are free, so the unit is proved for any port
-// behaviour, including a request still up in the abort cycle (the count then holds).
+// un-granted cycles at the reset limit. Request and grant are free, so the unit is proved for
+// any port behaviour, including a request still up in the abort cycle (the count then holds);
+// no limit write is made (kg_watchdog_limit_props proves the programmed limit).
 module kg_watchdog_props #(
     parameter integer TIMEOUT = 256
 ) (
@@ -16,6 +17,7 @@ module kg_watchdog_props #(
 
   wire abort_now;
   wire [8:0] wait_count;
+  wire [8:0] limit;
 
   kg_watchdog #(
       .TIMEOUT(TIMEOUT)
@@ -24,8 +26,11 @@ module kg_watchdog_props #(
       .rst(rst),
       .port_req(port_req),
       .port_grant(port_grant),
+      .limit_wr(1'b0),
+      .limit_wdata(32'd0),
       .abort_now(abort_now),
-      .wait_count(wait_count)
+      .wait_count(wait_count),
+      .limit(limit)
   );
 
   // Harness-only state with a power-up value: the solver starts from any design state
@@ -51,6 +56,7 @@ module kg_watchdog_props #(
     if (checks_on_reg) begin
       watchdog_abort_exact : assert (abort_now == (ungranted_reg == COUNT_LIMIT));
       watchdog_count : assert (wait_count == {{(9 - COUNT_W) {1'b0}}, ungranted_reg});
+      watchdog_reset_limit : assert (limit == TIMEOUT[8:0]);
     end
   end
 endmodule

@@ -6,7 +6,11 @@
 # latency and cost add the bring-up environment (zero-wait memory, host
 # handshake), and cover_bringup shows their conditions reachable under it at the
 # same parameters. Each prove task keeps the assertions of its own group (label
-# prefix); the cover tasks show the proved conditions are reachable.
+# prefix); the cover tasks show the proved conditions are reachable. Release 1.1: window
+# and window_small prove the write-protect window rule; the abort group states the run-time
+# limit; watch and watch_small prove on two copies of the guard that the watch registers
+# never change the memory port; cover_1_1 (TIMEOUT = 4, so that a limit below it exists)
+# reaches the release 1.1 conditions and watch_cover two copies that hit differently.
 [tasks]
 safe: full prove safe_group
 safe_default: shipping prove safe_group
@@ -23,12 +27,20 @@ stable_small: small prove stable_group
 hold_small: small prove hold_group
 cover_small: small cover
 cover_bringup: full_bringup cover
+window: full prove window_group
+window_small: small prove window_group
+watch: pair prove
+watch_small: pair_small prove
+cover_1_1: small11 cover
+watch_cover: pair_small cover
 
 [options]
 prove: mode prove
 cover: mode cover
 cover_small: depth 24
 cover_bringup: depth 8
+cover_1_1: depth 16
+watch_cover: depth 12
 timeout 420
 
 [engines]
@@ -40,7 +52,10 @@ full: read_slang -I rtl -f rtl/kite_guard.f formal/kite_guard_props.sv --top kit
 shipping: read_slang -I rtl -f rtl/kite_guard.f formal/kite_guard_props.sv --top kite_guard_props -G PROTECT_TOP=0
 full_bringup: read_slang -I rtl -f rtl/kite_guard.f formal/kite_guard_props.sv --top kite_guard_props -G BRINGUP_ENV=1
 small: read_slang -I rtl -f rtl/kite_guard.f formal/kite_guard_props.sv --top kite_guard_props -G ADDR_W=12 -G RAM_BYTES_LOG2=4 -G TIMEOUT=2 -G TRACE_DEPTH=2 -G PROTECT_TOP=4
-prep -top kite_guard_props
+small11: read_slang -I rtl -f rtl/kite_guard.f formal/kite_guard_props.sv --top kite_guard_props -G ADDR_W=12 -G RAM_BYTES_LOG2=4 -G TIMEOUT=4 -G TRACE_DEPTH=2 -G PROTECT_TOP=4
+pair: read_slang -I rtl -f rtl/kite_guard.f formal/kg_watch_pair_props.sv --top kg_watch_pair_props
+pair_small: read_slang -I rtl -f rtl/kite_guard.f formal/kg_watch_pair_props.sv --top kg_watch_pair_props -G ADDR_W=12 -G RAM_BYTES_LOG2=4 -G TIMEOUT=2 -G TRACE_DEPTH=2 -G PROTECT_TOP=4
+prep -auto-top
 safe_group: chformal -assert -remove c:* c:safe_* %d
 pause_group: chformal -assert -remove c:* c:pause_* %d
 abort_group: chformal -assert -remove c:* c:abort_* %d
@@ -49,9 +64,12 @@ hold_group: chformal -assert -remove c:* c:hold_* %d
 idle_group: chformal -assert -remove c:* c:idle_* %d
 latency_group: chformal -assert -remove c:* c:latency_* %d
 cost_group: chformal -assert -remove c:* c:cost_* %d
+window_group: chformal -assert -remove c:* c:window_* %d
 prove: chformal -cover -remove
 cover: chformal -assert -remove
+cover_small: chformal -cover -remove c:cover11_*
 cover_bringup: chformal -cover -remove c:* c:cover_bu_* %d
+cover_1_1: chformal -cover -remove c:* c:cover11_* %d
 
 [files]
 rtl rtl

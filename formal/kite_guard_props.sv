@@ -1,5 +1,5 @@
 // Formal harness for kite_guard: key control properties that span units, as immediate
-// assertions for SymbiYosys. Every input is free after a reset in the first cycle, unless
+// assertions for SymbiYosys, release 1.1's windows and run-time timeout limit included. Every input is free after a reset in the first cycle, unless
 // BRINGUP_ENV adds the zero-wait memory and the bring-up host; the shadow state below is
 // built from the ports only, as the specification states the rules.
 module kite_guard_props #(
@@ -27,10 +27,12 @@ module kite_guard_props #(
   `include "kg_defs.vh"
 
   localparam integer RAM_WORDS_W = RAM_BYTES_LOG2 - 2;
+  // A write-protect window bound, which reaches 2**RAM_WORDS_W.
+  localparam integer WBW = RAM_WORDS_W + 1;
   // One count beyond TIMEOUT, so that a count that ran past the abort cycle shows.
   localparam integer WAIT_W = $clog2(TIMEOUT + 2);
-  localparam [WAIT_W-1:0] WAIT_ABORT = TIMEOUT[WAIT_W-1:0];
-  localparam [WAIT_W-1:0] WAIT_PAST = WAIT_ABORT + 1'b1;
+  localparam [WAIT_W-1:0] WAIT_TOP = TIMEOUT[WAIT_W-1:0];
+  localparam [WAIT_W-1:0] WAIT_PAST = WAIT_TOP + 1'b1;
   // Targets of the specification: bring-up latency, and idle after a reset's first edge.
   localparam [2:0] LATENCY_BOUND = 3'd3;
   localparam [2:0] IDLE_BOUND = 3'd4;
@@ -118,6 +120,16 @@ module kite_guard_props #(
   reg [ADDR_W-1:0] dbg_addr_reg;
   reg [3:0] dbg_we_reg;
   reg dbg_start_armed_reg;
+  // Run-time timeout limit from the bring-up port's register writes: a TIMEOUT_LIMIT write
+  // accepted in one cycle takes effect at the edge ending the next (its slot cycle).
+  reg limit_write_pending_reg;
+  reg [31:0] limit_write_data_reg;
+  reg [WAIT_W-1:0] limit_reg;
+  reg limit_changed_in_wait_reg;
+  // Write-protect windows as they stood when the core's current request and the bring-up's
+  // accepted request were first checked: whether the request's word index lay inside.
+  reg core_start_window_reg;
+  reg dbg_start_window_reg;
   // Memory port in the previous cycle.
   reg [WAIT_W-1:0] wait_reg;
   reg rst_prev_reg;
@@ -170,6 +182,12 @@ module kite_guard_props #(
   wire dbg_accept;
   wire dbg_first_req;
   wire idle_now;
+  wire dbg_limit_write;
+  wire limit_write_legal;
+  wire core_window_now;
+  wire core_window_first;
+  wire dbg_window_now;
+  wire port_window_now;
 
   // Hold rule: a paused write (held enables not zero, legal or not) holds its data too; the
   // data of a paused read is not compared.
@@ -201,8 +219,9 @@ module kite_guard_props #(
   assign legal_we = (m_mem_we == 4'b0000) | (m_mem_we == 4'b0001) | (m_mem_we == 4'b0010) |
       (m_mem_we == 4'b0100) | (m_mem_we == 4'b1000) | (m_mem_we == 4'b0011) |
       (m_mem_we == 4'b1100) | (m_mem_we == 4'b1111);
-  // The abort cycle is the one after TIMEOUT consecutive un-granted cycles.
-  assign abort_cycle = (wait_reg == WAIT_ABORT);
+  // The abort cycle: the count of consecutive un-granted cycles has reached the limit in force
+  // (TIMEOUT from reset, then the programmed one).
+  assign abort_cycle = (wait_reg >= limit_reg);
   // A paused write's data is held by the hold rule; only a core owner's paused read, whose data
   // is not compared, may show other write data.
   assign port_stable = m_mem_req & (m_mem_addr == addr_prev_reg) & (m_mem_we == we_prev_reg) &
@@ -225,6 +244,33 @@ module kite_guard_props #(
       ~u_dut.u_arbiter.dbg_rdata_valid & (u_dut.u_watchdog.wait_count == 9'd0) &
       ~u_dut.u_watchdog.abort_now & (s_core_rdata == 32'd0) & ~fault &
       (fault_code == KG_FAULT_NONE) & ~trace_frozen & (u_dut.u_trace.count == 0);
+
+  // Window hit, by the Write-protect windows section: a write in the RAM window whose word index
+  // lies in an enabled window [base, limit), from the register block's registered windows.
+  function automatic window_hit(input [ADDR_W-1:0] addr, input [3:0] we, input [1:0] enable,
+                                input [2*WBW-1:0] base, input [2*WBW-1:0] limit);
+    reg [WBW-1:0] index;
+    begin
+      index = {1'b0, addr[RAM_WORDS_W-1:0]};
+      window_hit = (addr[ADDR_W-1:ADDR_W-3] == KG_WINDOW_RAM) & (|we) &
+          ((enable[0] & (base[0+:WBW] <= index) & (index < limit[0+:WBW])) |
+          (enable[1] & (base[WBW+:WBW] <= index) & (index < limit[WBW+:WBW])));
+    end
+  endfunction
+
+  assign core_window_now = window_hit(s_core_addr_next, s_core_we_next, u_dut.u_regs.win_enable,
+                                      u_dut.u_regs.win_base, u_dut.u_regs.win_limit);
+  assign core_window_first = core_first ? core_window_now : core_start_window_reg;
+  assign dbg_window_now = window_hit(s_dbg_addr, s_dbg_we, u_dut.u_regs.win_enable,
+                                     u_dut.u_regs.win_base, u_dut.u_regs.win_limit);
+  assign port_window_now = window_hit(m_mem_addr, m_mem_we, u_dut.u_regs.win_enable,
+                                      u_dut.u_regs.win_base, u_dut.u_regs.win_limit);
+  // A full-word register-window write of TIMEOUT_LIMIT (upper address bits zero) accepted now.
+  assign dbg_limit_write = dbg_accept & (s_dbg_addr[ADDR_W-1:ADDR_W-3] == KG_WINDOW_REGS) &
+      ~(|s_dbg_addr[ADDR_W-4:8]) & (s_dbg_addr[7:0] == KG_REG_TIMEOUT_LIMIT) &
+      (s_dbg_we == 4'b1111);
+  assign limit_write_legal = limit_write_pending_reg & (limit_write_data_reg >= 32'd2) &
+      (limit_write_data_reg <= TIMEOUT);
 
   always @(posedge clk) begin
     rst_prev_reg <= rst;
@@ -253,10 +299,13 @@ module kite_guard_props #(
     end
     if (s_core_req) core_protocol_reg <= core_protocol_now;
     if (core_first) core_start_armed_reg <= armed_reg;
+    if (core_first) core_start_window_reg <= core_window_now;
+    limit_write_data_reg <= s_dbg_wdata;
     if (s_dbg_req & s_dbg_grant) begin
       dbg_addr_reg <= s_dbg_addr;
       dbg_we_reg <= s_dbg_we;
       dbg_start_armed_reg <= armed_reg;
+      dbg_start_window_reg <= dbg_window_now;
     end
     if (rst) begin
       boot_meta_reg <= 1'b0;
@@ -267,6 +316,9 @@ module kite_guard_props #(
       owner_dbg_prev_reg <= 1'b0;
       dbg_pending_reg <= 1'b0;
       wait_reg <= {WAIT_W{1'b0}};
+      limit_write_pending_reg <= 1'b0;
+      limit_reg <= WAIT_TOP;
+      limit_changed_in_wait_reg <= 1'b0;
       quiet_reg <= 1'b1;
       host_waiting_reg <= 1'b0;
       dbg_outstanding_reg <= 2'd0;
@@ -284,6 +336,10 @@ module kite_guard_props #(
       else if (s_dbg_rvalid) dbg_pending_reg <= 1'b0;
       if (!port_ungranted) wait_reg <= {WAIT_W{1'b0}};
       else if (wait_reg != WAIT_PAST) wait_reg <= wait_reg + 1'b1;
+      limit_write_pending_reg <= dbg_limit_write;
+      if (limit_write_legal) limit_reg <= limit_write_data_reg[WAIT_W-1:0];
+      limit_changed_in_wait_reg <= port_ungranted & (limit_changed_in_wait_reg |
+          (limit_write_legal & (limit_write_data_reg[WAIT_W-1:0] != limit_reg)));
       if (s_core_req | s_dbg_req) quiet_reg <= 1'b0;
       host_waiting_reg <= s_dbg_req & ~s_dbg_grant;
       dbg_outstanding_reg <= dbg_outstanding_reg + {1'b0, dbg_accept} - {1'b0, s_dbg_rvalid};
@@ -346,6 +402,18 @@ module kite_guard_props #(
       abort_no_req : assert (~abort_cycle | ~m_mem_req);
       abort_exact : assert (u_dut.u_watchdog.abort_now == abort_cycle);
       abort_wait_bound : assert (wait_reg != WAIT_PAST);
+      // The registered limit takes exactly the legal TIMEOUT_LIMIT writes; with the limit held
+      // through a wait, the abort comes at the programmed count itself.
+      abort_limit_value : assert (u_dut.u_watchdog.limit == {{(9 - WAIT_W) {1'b0}}, limit_reg});
+      abort_at_held_limit :
+      assert (limit_changed_in_wait_reg | (u_dut.u_watchdog.abort_now == (wait_reg == limit_reg)));
+      // No write into a window, as it stood when the request was first checked (the core's
+      // first cycle, the bring-up's accept cycle), reaches m_mem_we: any write on the port is
+      // the core's request outside its first-check windows or the bring-up's outside its
+      // accept-cycle windows.
+      window_no_write :
+      assert (~(m_mem_req & (|m_mem_we)) | (port_is_core_request & ~core_window_first) |
+          (port_is_dbg_request & ~dbg_start_window_reg));
     end
     if (checks_on_reg & ~rst_prev_reg & ungranted_prev_reg) begin
       // A hold break of the core owner (address, enables or a write's data changed, or the
@@ -417,6 +485,21 @@ module kite_guard_props #(
       cover (latency_active_reg & latency_zero_wait_reg & (latency_cycle_reg == LATENCY_BOUND) &
           s_dbg_rvalid & s_core_req);
       cover_bu_cost_paid : cover (access_open_reg & s_core_pause & ~port_ungranted);
+      // Release 1.1: a core and a bring-up write blocked by a window (protection not armed), a
+      // window enabled over a paused core write that still goes out, an abort at a programmed
+      // limit below TIMEOUT, an abort after the limit changed during the wait, a watch hit.
+      cover11_window_core_blocked :
+      cover (~armed_reg & core_first & core_window_now & (s_core_we_next == 4'b1111) &
+          m_mem_req & (m_mem_addr == s_core_addr_next) & (m_mem_we == 4'b0000));
+      cover11_window_dbg_blocked :
+      cover (~dbg_start_armed_reg & dbg_start_window_reg & s_dbg_rvalid &
+          (s_dbg_rresp == KG_RESP_BLOCKED) & (dbg_we_reg == 4'b1111));
+      cover11_window_enabled_while_paused :
+      cover (~core_first & port_is_core_request & ~core_window_first & port_window_now &
+          (|m_mem_we) & m_mem_grant);
+      cover11_limit_abort : cover (abort_cycle & (limit_reg < WAIT_TOP) & s_core_grant);
+      cover11_limit_changed_abort : cover (abort_cycle & limit_changed_in_wait_reg);
+      cover11_watch_hit : cover ((u_dut.u_watch.watch_hit != 2'b00) & m_mem_req);
       cover_bu_idle_window_end :
       cover (idle_window_reg & (idle_cycle_reg == IDLE_BOUND) & quiet_reg & ~rst_prev_reg);
     end
