@@ -936,17 +936,6 @@ filter when:
 The filter decides only what is kept: every record still reaches the fault
 logger, the watchpoints, ``MAX_WAIT`` and the event counters.
 
-**Where a record lands.** Every record of an unfrozen trace is written into
-the slot after the newest entry, kept or not, so that the store's write enable
-never waits for a check code or the filter (Timing and implementation); a
-dropped record is not counted and the next record overwrites it. So that a
-dropped record never lands on a kept entry, with a filter mode other than 0
-the trace keeps at most TRACE_DEPTH-1 entries: a kept record at that count
-discards the oldest entry, and a trace that holds TRACE_DEPTH entries (filled
-in mode 0) falls to TRACE_DEPTH-1 at its next record, kept or dropped (the
-oldest entry is lost). In mode 0 every record is kept and the trace holds up
-to TRACE_DEPTH entries, as in release 1.0.
-
 **Trigger.** A record is a *trigger* when its code is enabled in the fault
 mask (``fev_a`` reported); a reported ``fev_w`` (a watch hit on the previous
 cycle's record, bit 6 enabled) and a reported ``fev_b`` are triggers too, with
@@ -972,10 +961,6 @@ At the edge ending cycle *t*, in this order:
    state do not trigger again (they are still logged);
 4. a freeze-now write (``TRACE_CTRL`` bit 1) freezes the trace, from the armed
    or the post-trigger state.
-
-With a filter (mode 1 to 3) and *N* = TRACE_DEPTH-1 the last post-trigger
-record evicts the triggering entry (the trace keeps TRACE_DEPTH-1 entries
-there); *N* up to TRACE_DEPTH-2 keeps it.
 
 With *N* = 0 and filter mode 0 this is release 1.0's behaviour: a trace frozen by a memory-port
 fault holds that transaction as its newest entry; one frozen by a refused
@@ -1380,10 +1365,11 @@ required 6 ns before it, so the combinational core path has 8 ns; every
 register-to-register path has the full period. All storage is flops, nothing
 maps to a memory macro, and the block is expected well under 15,000 cells.
 Release 1.0's features take about 3,300 flops (the trace array 3,072 of them);
-release 1.1's registers add about 530 by their widths (windows 52, watchpoints
-258 and their registered hit 37, event counters 160, timeout limit, trace
-configuration and post-trigger state, watch status, held permit and the code-6
-status and mask bits 28), so about 3,800 to 3,950 in all.
+release 1.1's registers add about 630 by their widths (windows 52, watchpoints
+258 and their registered hit 37, event counters 160, the trace's landing entry
+102, timeout limit, trace configuration and post-trigger state, watch status,
+held permit and the code-6 status and mask bits 28), so about 3,950 to 4,060
+in all.
 
 In a system the guard sits in series with other logic on the core path (an
 address decode, a scrubber's write mux), and the whole stack must fit the same
@@ -1409,11 +1395,18 @@ structure:
   the watchpoints, the trace filter and the event counters likewise take the
   record and end in flops; the watch compare is registered before it acts,
   so it adds no depth to the trace's store enable or the fault logger.
-* **Wide enables stay early.** The trace array's write enable (96 flops per
-  entry) is the record's valid and the registered trace state only; the
-  filter and the trigger act on the pointer and the count alone (see Trace).
-  Each event counter takes its event as the adder's low operand bit, not as a
-  32-bit select.
+* **Wide enables stay early.** A kept record is registered into a 96-bit
+  *landing entry* at its edge, with its slot, and copied into the trace array at
+  the next edge; the array's write enable (96 flops per entry) therefore comes
+  from flops alone, never from a check code or the filter. While the copy is
+  pending the read-out takes the landing entry for that slot, so the trace
+  reads exactly as an array written at the record's edge (the behaviour of the
+  Trace section). Each event counter takes its event as the adder's low
+  operand bit, not as a 32-bit select.
+* **Compares as plain gates.** The window and ``PROTECT_TOP`` compares on the
+  core path are written as flat sums of products (a bit where the index is 0
+  and the bound 1, every higher bit equal), so synthesis maps them to parallel
+  gates and not to a subtractor's carry chain of adder cells.
 
 Target: ``s_core_*`` to ``m_mem_we`` at most 5.5 ns at the slow corner in the
 floorplan timing (the stock flow through floorplan on ``flow/config.mk``, then
@@ -1461,7 +1454,7 @@ Targets and the make targets that measure them
        slack, core path within 8 ns
      - ``make pnr``
    * - size
-     - about 3,300 flops for release 1.0's features plus about 530 for release
+     - about 3,300 flops for release 1.0's features plus about 630 for release
        1.1's; well under 15,000 cells
      - ``make pnr``
    * - core path ``s_core_*`` to ``m_mem_we``, floorplan, slow corner
