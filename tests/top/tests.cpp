@@ -2269,15 +2269,22 @@ struct WatchRun {
         status = 0;
         return reg_write(bench, kRegWatchStatus, 3);
     }
-    bool traffic(uint32_t word) {
-        // Core and bring-up, read and write, matching and other data and addresses.
+    // Core and bring-up, read and write, matching and other data and addresses; with
+    // per_access, WATCH_STATUS is read (and cleared) after every access.
+    bool traffic(uint32_t word, bool per_access = false) {
         const uint32_t datas[] = {0x0000A5A5u, 0xFFFFA5A5u, 0x12345678u};
         for (uint32_t addr : {word, word + 1, word ^ 0x10}) {
             for (uint32_t data : datas) {
-                if (!core_access(bench, core, addr, 0xF, data) || !core_access(bench, core, addr, 0x0, data)) return false;
-                bench.dbg.queue.push_back(dbg_access(addr, 0x3, data));
-                bench.dbg.queue.push_back(dbg_access(addr, 0x0, data));
-                if (!drain_dbg(bench)) return false;
+                for (int kind = 0; kind < 4; ++kind) {
+                    const uint8_t we = (kind & 1) ? 0x0 : (kind & 2 ? 0x3 : 0xF);
+                    if (kind < 2) {
+                        if (!core_access(bench, core, addr, we, data)) return false;
+                    } else {
+                        bench.dbg.queue.push_back(dbg_access(addr, we, data));
+                        if (!drain_dbg(bench) || !bench.run(2)) return false;
+                    }
+                    if (per_access && !check_status("WATCH_STATUS after one access")) return false;
+                }
             }
         }
         return bench.run(3);
@@ -2303,7 +2310,7 @@ bool watch_kinds() {
                 setting.ctrl = kWatchEnable | kind | owner;
                 setting.addr = word;
                 setting.amask = all;
-                if (!run.program(n, setting) || !run.traffic(word) || !run.check_status("WATCH_STATUS, kind and owner")) return false;
+                if (!run.program(n, setting) || !run.traffic(word, true)) return false;
                 ++settings;
             }
         }
@@ -2312,20 +2319,20 @@ bool watch_kinds() {
         masked.ctrl = kWatchEnable | kWatchReads | kWatchWrites | kWatchCore | kWatchDbg;
         masked.addr = word;
         masked.amask = all & ~0xFu;
-        if (!run.program(n, masked) || !run.traffic(word) || !run.check_status("WATCH_STATUS, address mask")) return false;
+        if (!run.program(n, masked) || !run.traffic(word, true)) return false;
         masked.amask = 0;
-        if (!run.program(n, masked) || !run.traffic(word) || !run.check_status("WATCH_STATUS, AMASK zero")) return false;
+        if (!run.program(n, masked) || !run.traffic(word, true)) return false;
         // Data value and mask: the low half compared.
         WatchSetting data = masked;
         data.amask = all;
         data.data = 0x0000A5A5u;
         data.dmask = 0x0000FFFFu;
-        if (!run.program(n, data) || !run.traffic(word) || !run.check_status("WATCH_STATUS, data mask")) return false;
+        if (!run.program(n, data) || !run.traffic(word, true)) return false;
         data.dmask = 0xFFFFFFFFu;
-        if (!run.program(n, data) || !run.traffic(word) || !run.check_status("WATCH_STATUS, full data")) return false;
+        if (!run.program(n, data) || !run.traffic(word, true)) return false;
         // Disabled: no hit.
         data.ctrl &= ~kWatchEnable;
-        if (!run.program(n, data) || !run.traffic(word) || !run.check_status("WATCH_STATUS, disabled")) return false;
+        if (!run.program(n, data) || !run.traffic(word, true)) return false;
         settings += 5;
     }
     if (bench.out.fault) return bench.fail("a watchpoint hit was reported with FAULT_MASK bit 6 clear");
@@ -2552,6 +2559,13 @@ bool trace_filter_modes() {
     if (!run.control(kRegFaultMask, 0)) return false;
     const uint32_t modes[] = {0, 1, 2, 3, 3 | 4};
     const char* names[] = {"all", "writes", "faults", "owner core", "owner bring-up"};
+    // A trace that is not full after a re-arm shows every entry since it, oldest first.
+    const int partial = std::min(5, bench.params.trace_depth - 1);
+    for (int m = 0; m < 2; ++m) {
+        if (!run.control(kRegTraceCfg, modes[m]) || !run.control(kRegTraceCtrl, 1)) return false;
+        if (!run.traffic(partial, false)) return false;
+        if (!check_trace(bench, run.shadow, m == 0 ? "partly filled, filter all" : "partly filled, filter writes")) return false;
+    }
     for (int m = 0; m < 5; ++m) {
         if (!run.control(kRegTraceCfg, modes[m]) || !run.control(kRegTraceCtrl, 1)) return false;
         if (!run.traffic(3 * bench.params.trace_depth, true)) return false;
