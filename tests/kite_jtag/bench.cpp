@@ -33,6 +33,7 @@ Bench::Bench(const std::string& name, const Clocking& clocking_in, Dut* dut, con
     next_clk_rise_ = true;
     dut_->set_rst(false);
     dut_->set_jtag(false, tms_, tdi_, trst_n_);
+    follow_status();
 }
 
 bool Bench::fail(const std::string& why) {
@@ -44,6 +45,32 @@ bool Bench::fail(const std::string& why) {
         std::printf("%s\n", error_.c_str());
     }
     return false;
+}
+
+void Bench::set_sys_status(uint32_t levels) {
+    dut_->set_sys_status(levels);
+    follow_status();
+}
+
+// The model sees the levels at the design's port (inside a build that wires them, the
+// system's own flops drive them).
+void Bench::follow_status() {
+    const uint32_t levels = dut_->sys_status() & model.status_mask();
+    if (status_changes.empty() || status_changes.back().levels != levels) {
+        status_changes.push_back({tck_cycles, levels});
+    }
+    model.set_sys_status(levels);
+}
+
+void Bench::drive_status() {
+    if (status_period <= 0) return;
+    if (!status_rng_seeded_) {
+        status_rng_.seed(status_seed * 6007 + 17 + g_run_options.seed);
+        status_rng_seeded_ = true;
+    }
+    if (status_rng_() % uint64_t(status_period) != 0) return;
+    const uint32_t bit = uint32_t(status_rng_() % 32);
+    set_sys_status(dut_->sys_status() ^ (1u << bit));
 }
 
 void Bench::set_trst_n(bool value) {
@@ -73,7 +100,7 @@ bool Bench::start() {
     compare_clk = compare_clk_wanted;
     compare_tck = compare_tck_wanted;
     set_trst_n(true);
-    rst = false;
+    rst = keep_rst;
     if (!run_clk(2)) return false;
     // The bound checkers judge the design from here: their first samples would
     // otherwise see that random initial state.
@@ -101,15 +128,15 @@ void Bench::compare_master() {
     if (!compare_clk || failed()) return;
     const MasterOut got = dut_->master();
     const MasterOut want = model.master();
-    bool same = got.req == want.req && got.busy == want.busy;
+    bool same = got.req == want.req && got.busy == want.busy && got.core_rst_req == want.core_rst_req;
     if (same && want.req) same = got.addr == want.addr && got.we == want.we && got.wdata == want.wdata;
     if (!same) {
         char text[240];
         std::snprintf(text, sizeof text,
-                      "master port: req %d addr 0x%08x we 0x%x wdata 0x%08x busy %d; model req %d addr 0x%08x "
-                      "we 0x%x wdata 0x%08x busy %d (model master state %d)",
-                      got.req, got.addr, got.we, got.wdata, got.busy, want.req, want.addr, want.we,
-                      want.wdata, want.busy, model.master_state());
+                      "master port: req %d addr 0x%08x we 0x%x wdata 0x%08x busy %d core_rst_req %d; model req %d "
+                      "addr 0x%08x we 0x%x wdata 0x%08x busy %d core_rst_req %d (model master state %d)",
+                      got.req, got.addr, got.we, got.wdata, got.busy, got.core_rst_req, want.req, want.addr,
+                      want.we, want.wdata, want.busy, want.core_rst_req, model.master_state());
         fail(text);
     }
 }
@@ -215,13 +242,16 @@ bool Bench::step() {
             model.clk_rise(rst_applied_, in.grant, in.rvalid, in.rdata, in.rresp);
             dut_->clk_rise();
             ++clk_cycles;
+            follow_status();
             compare_master();
             check_hold_rule();
             if (on_clk) on_clk();
+            drive_status();
         } else {
             dut_->clk_fall();
             rst_applied_ = rst;
             dut_->set_rst(rst_applied_);
+            follow_status();
         }
         next_clk_rise_ = !next_clk_rise_;
         next_clk_ = now + clocking.clk_period / 2;

@@ -5,7 +5,9 @@
 #include <cstdint>
 #include <functional>
 #include <memory>
+#include <random>
 #include <string>
+#include <vector>
 
 #include "host.h"
 #include "jtag_model.h"
@@ -48,6 +50,10 @@ public:
     virtual ~Dut() = default;
     virtual void set_jtag(bool tck, bool tms, bool tdi, bool trst_n) = 0;
     virtual void set_rst(bool rst) = 0;
+    // The sys_status levels at the block's port: set by the bench (block builds), or
+    // wired inside the build from the system's own flops (then set does nothing).
+    virtual void set_sys_status(uint32_t levels) = 0;
+    virtual uint32_t sys_status() = 0;
     // One rising clk edge: the environment sees the cycle's outputs, then both advance.
     virtual void clk_rise() = 0;
     virtual void clk_fall() = 0;
@@ -94,9 +100,24 @@ public:
     std::function<void()> on_clk;
     // Called after every falling tck edge.
     std::function<void()> on_tck_fall;
+    // Random sys_status changes, from the clk domain (after a rising clk edge): one bit
+    // flips with probability 1/status_period at each edge; 0 leaves the levels alone.
+    int status_period = 0;
+    uint64_t status_seed = 1;
+    // Every change of the levels: the rising tck edges counted when it happened, and
+    // the new levels.
+    struct StatusChange {
+        uint64_t tck_edges;
+        uint32_t levels;
+    };
+    std::vector<StatusChange> status_changes;
+    void set_sys_status(uint32_t levels);
 
-    // Reset of both sides: TRST* low and rst high for some clk cycles, then released.
+    // Reset of both sides: TRST* low and rst high for some clk cycles, then released
+    // (rst stays high with keep_rst: a system that holds the clk side in reset while
+    // the host sets the core-reset request).
     bool start();
+    bool keep_rst = false;
     // Runs until the host's queue is empty and its last cycle has ended.
     bool run_host(uint64_t clk_limit = 50000000);
     bool run_clk(uint64_t cycles);
@@ -130,6 +151,10 @@ private:
     bool tms_ = true;
     bool tdi_ = false;
     CrossingProbe last_probe_;
+    std::mt19937_64 status_rng_;
+    bool status_rng_seeded_ = false;
+    void drive_status();
+    void follow_status();
 };
 
 int64_t avoid_clk_edges(int64_t time, int64_t clk_half);

@@ -12,7 +12,8 @@ namespace {
 
 class BlockDut : public Dut {
 public:
-    BlockDut(PortModel* port, uint64_t seed) : context_(new VerilatedContext()), port_(port) {
+    BlockDut(PortModel* port, const Params& params, uint64_t seed)
+        : context_(new VerilatedContext()), port_(port), status_mask_((1u << params.sys_status_w) - 1u) {
         context_->randReset(g_run_options.rand_reset);
         context_->randSeed(int((seed * 1000003u + g_run_options.seed) & 0x7FFFFFFF));
         context_->assertOn(false);
@@ -21,6 +22,7 @@ public:
         top_->tck = 0;
         top_->rst = 0;
         top_->trst_n = 1;
+        top_->sys_status = 0;
         drive_port();
         top_->eval();
     }
@@ -37,6 +39,11 @@ public:
         top_->rst = rst;
         top_->eval();
     }
+    void set_sys_status(uint32_t levels) override {
+        top_->sys_status = levels & status_mask_;
+        top_->eval();
+    }
+    uint32_t sys_status() override { return top_->sys_status; }
     void clk_rise() override {
         const MasterOut out = master();
         port_->edge(out.req, out.addr, out.we, out.wdata, rst_);
@@ -59,6 +66,7 @@ public:
         out.we = top_->m_dbg_we;
         out.wdata = top_->m_dbg_wdata;
         out.busy = top_->busy;
+        out.core_rst_req = top_->core_rst_req;
         return out;
     }
     void assertions(bool on) override { context_->assertOn(on); }
@@ -98,12 +106,13 @@ private:
     std::unique_ptr<Vkite_jtag> top_;
     PortModel* port_;
     bool rst_ = false;
+    uint32_t status_mask_;
 };
 
 }  // namespace
 
-std::unique_ptr<Dut> make_block_dut(PortModel* port, const Params&, uint64_t seed) {
-    return std::unique_ptr<Dut>(new BlockDut(port, seed));
+std::unique_ptr<Dut> make_block_dut(PortModel* port, const Params& params, uint64_t seed) {
+    return std::unique_ptr<Dut>(new BlockDut(port, params, seed));
 }
 
 }  // namespace jtag

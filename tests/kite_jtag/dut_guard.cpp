@@ -59,6 +59,7 @@ void GuardDut::clk_rise() {
     const uint32_t wdata = top.m_mem_wdata;
     const bool grant = top.m_mem_grant;
     if (top.s_core_pause) ++core_pauses_;
+    if (top.s_core_req) ++core_requests_;
     if (top.dbg_req && top.dbg_grant && !rst_) {
         MemTransfer accept;
         accept.addr = top.dbg_addr;
@@ -76,7 +77,9 @@ void GuardDut::clk_rise() {
         transfer.cycle = cycle_;
         transfers.push_back(transfer);
     }
-    if (rst_) {
+    // The core's reset is rst or the loader's core-reset request (the wrapper's core_held).
+    const bool held = top.core_held;
+    if (held) {
         core_->on_reset();
     } else {
         core_->edge(core_grant, core_rdata);
@@ -87,7 +90,7 @@ void GuardDut::clk_rise() {
     impl_->context->timeInc(1);
     top.m_mem_rdata = mem_.rdata();
     const tb::CoreRequest request = core_->request();
-    top.s_core_req = request.valid;
+    top.s_core_req = request.valid && !top.core_held;
     top.s_core_addr_next = request.addr;
     top.s_core_we_next = request.we;
     top.s_core_wdata = request.wdata;
@@ -104,6 +107,9 @@ void GuardDut::clk_fall() {
 bool GuardDut::tdo() { return impl_->top->tdo; }
 bool GuardDut::tdo_oe() { return impl_->top->tdo_oe; }
 bool GuardDut::fault() const { return impl_->top->fault; }
+bool GuardDut::core_held() const { return impl_->top->core_held; }
+bool GuardDut::core_rst_req_port() const { return impl_->top->core_rst_req; }
+uint32_t GuardDut::sys_status() { return impl_->top->loader_sys_status; }
 void GuardDut::assertions(bool on) { impl_->context->assertOn(on); }
 
 MasterOut GuardDut::master() {
@@ -114,6 +120,7 @@ MasterOut GuardDut::master() {
     out.we = top.dbg_we;
     out.wdata = top.dbg_wdata;
     out.busy = top.loader_busy;
+    out.core_rst_req = top.core_rst_req;
     return out;
 }
 

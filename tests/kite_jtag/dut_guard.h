@@ -26,6 +26,13 @@ public:
     ~GuardDut() override;
     void set_jtag(bool tck, bool tms, bool tdi, bool trst_n) override;
     void set_rst(bool rst) override;
+    // The wrapper wires sys_status from the guard and the core reset.
+    void set_sys_status(uint32_t) override {}
+    uint32_t sys_status() override;
+    bool core_held() const;
+    bool core_rst_req_port() const;
+    // Cycles in which the core presented a request to the guard.
+    uint64_t core_requests() const { return core_requests_; }
     void clk_rise() override;
     void clk_fall() override;
     bool tdo() override;
@@ -53,6 +60,7 @@ private:
     bool rst_ = false;
     uint64_t cycle_ = 0;
     uint64_t core_pauses_ = 0;
+    uint64_t core_requests_ = 0;
 };
 
 }  // namespace jtag

@@ -19,6 +19,11 @@ public:
         tck_ = tck;
     }
     void set_rst(bool rst) override { rst_ = rst; }
+    void set_sys_status(uint32_t levels) override {
+        levels_ = levels & device_.status_mask();
+        device_.set_sys_status(levels_);
+    }
+    uint32_t sys_status() override { return levels_; }
     void clk_rise() override {
         const MasterOut out = master();
         const PortIn in = port_in();
@@ -59,6 +64,7 @@ private:
     bool tck_ = false;
     bool trst_n_ = true;
     bool rst_ = false;
+    uint32_t levels_ = 0;
 };
 
 }  // namespace

@@ -1,5 +1,7 @@
 // Test wrapper: kite_jtag drives the bring-up port of kite_guard; the bring-up signals
-// are also brought out so that the bench can compare the loader's master port.
+// are also brought out so that the bench can compare the loader's master port. The
+// core's reset is rst or the loader's core-reset request; sys_status is wired as in
+// the subsystem, with no lockstep comparator here (bit 3 zero).
 module jtag_guard_top (
     input wire clk,
     input wire rst,
@@ -39,8 +41,14 @@ module jtag_guard_top (
     output wire        dbg_rvalid,
     output wire [31:0] dbg_rdata,
     output wire [ 1:0] dbg_rresp,
-    output wire        loader_busy
+    output wire        loader_busy,
+    output wire        core_rst_req,
+    output wire        core_held,
+    output wire [ 3:0] loader_sys_status
 );
+
+  assign core_held = rst | core_rst_req;
+  assign loader_sys_status = {1'b0, trace_frozen, fault, core_held};
 
   kite_jtag u_loader (
       .tck(tck),
@@ -49,6 +57,7 @@ module jtag_guard_top (
       .tdo(tdo),
       .tdo_oe(tdo_oe),
       .trst_n(trst_n),
+      .sys_status(loader_sys_status),
       .clk(clk),
       .rst(rst),
       .m_dbg_req(dbg_req),
@@ -59,7 +68,8 @@ module jtag_guard_top (
       .m_dbg_rvalid(dbg_rvalid),
       .m_dbg_rdata(dbg_rdata),
       .m_dbg_rresp(dbg_rresp),
-      .busy(loader_busy)
+      .busy(loader_busy),
+      .core_rst_req(core_rst_req)
   );
 
   kite_guard u_guard (

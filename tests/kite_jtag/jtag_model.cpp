@@ -41,6 +41,7 @@ int dr_length(uint32_t instruction) {
     case kInsnAccess: return kLenAccess;
     case kInsnStream: return kLenStream;
     case kInsnStatus: return kLenStatus;
+    case kInsnSysctl: return kLenSysctl;
     default: return kLenBypass;
     }
 }
@@ -80,8 +81,19 @@ StatusBits decode_status(uint32_t bits) {
     status.tap_reset = (bits >> kStatTapReset) & 1;
     status.busy = (bits >> kStatBusy) & 1;
     status.count = (bits >> kStatCount) & 0xFFFF;
+    status.sys_status = (bits >> kStatSysStatus) & 0xFF;
     return status;
 }
+
+SysctlBits decode_sysctl(uint32_t bits) {
+    SysctlBits sysctl;
+    sysctl.core_reset = (bits >> kSysctlCoreReset) & 1;
+    sysctl.sys_status = (bits >> kSysctlStatus) & 0xFF;
+    sysctl.other = bits & 0xFE;
+    return sysctl;
+}
+
+uint32_t sysctl_value(bool set, bool clear) { return (uint32_t(set) << kSysctlSet) | (uint32_t(clear) << kSysctlClear); }
 
 void Model::reset_tck_side() {
     tap_state_ = kTestLogicReset;
@@ -100,6 +112,7 @@ void Model::reset_tck_side() {
     lost_ = false;
     tap_reset_ = true;
     count_ = 0;
+    core_reset_ = false;
 }
 
 // The synchronizer flops reset on tap_rst only (Test-Logic-Reset leaves them running).
@@ -108,6 +121,8 @@ void Model::reset_tck_syncs() {
     ack_sync2_ = false;
     lost_sync1_ = false;
     lost_sync2_ = false;
+    status_sync1_ = 0;
+    status_sync2_ = 0;
 }
 
 // The response registers are data registers: a reset leaves them as they are.
@@ -130,6 +145,9 @@ void Model::force_tap_reset_state() {
     ack_sync2_ = ack_;
     lost_sync1_ = lost_line_;
     lost_sync2_ = lost_line_;
+    // Five rising edges have passed: the status synchronizers hold the levels.
+    status_sync1_ = sys_status_in_;
+    status_sync2_ = sys_status_in_;
 }
 
 void Model::trst(bool trst_n) {
@@ -151,7 +169,7 @@ uint32_t Model::status_value() const {
     return (uint32_t(overrun_) << kStatOverrun) | (uint32_t(error_) << kStatError) |
            ((error_code_ & 3) << kStatErrorCode) | (uint32_t(lost_) << kStatLost) |
            (uint32_t(tap_reset_) << kStatTapReset) | (uint32_t(busy) << kStatBusy) |
-           ((count_ & 0xFFFF) << kStatCount);
+           ((count_ & 0xFFFF) << kStatCount) | (status_sync2_ << kStatSysStatus);
 }
 
 u128 Model::capture_value() const {
@@ -162,6 +180,7 @@ u128 Model::capture_value() const {
     case kInsnAccess: return u128(cap_status6()) | (u128(addr) << 6) | (u128(data) << 36);
     case kInsnStream: return u128(cap_status6()) | (u128(data) << 6);
     case kInsnStatus: return status_value();
+    case kInsnSysctl: return (uint32_t(core_reset_) << kSysctlCoreReset) | (status_sync2_ << kSysctlStatus);
     default: return 0;
     }
 }
@@ -191,6 +210,8 @@ void Model::tck_rise(bool tms, bool tdi) {
     ack_sync1_ = ack_;
     lost_sync2_ = lost_sync1_;
     lost_sync1_ = lost_line_;
+    status_sync2_ = status_sync1_;
+    status_sync1_ = sys_status_in_;
     tap_state_ = tap_next(tap_state_, tms);
 }
 
@@ -209,6 +230,13 @@ void Model::tck_fall() {
     }
     if (state == kUpdateIr) instruction_ = ir_shift_ & 31;
 
+    // SYSCTL: set, clear, or (both or neither) unchanged; independent of the access path.
+    if (state == kUpdateDr && instruction_ == kInsnSysctl) {
+        const bool set = (dr_shift_ >> kSysctlSet) & 1;
+        const bool clear = (dr_shift_ >> kSysctlClear) & 1;
+        if (set && !clear) core_reset_ = true;
+        if (clear && !set) core_reset_ = false;
+    }
     const bool was_in_flight = in_flight();
     // STATUS clears act on the flags as they stood; the events of this edge follow.
     if (state == kUpdateDr && instruction_ == kInsnStatus) {
@@ -282,6 +310,9 @@ void Model::tck_fall() {
 
 void Model::clk_rise(bool rst, bool grant, bool rvalid, uint32_t rdata, uint32_t rresp) {
     const bool req_sync = req_sync2_;
+    // The request's two flops shift at every edge, rst or not.
+    core_rst2_ = core_rst1_;
+    core_rst1_ = core_reset_;
     if (rst) {
         req_sync1_ = false;
         req_sync2_ = false;
@@ -363,6 +394,7 @@ MasterOut Model::master() const {
     out.we = m_we_;
     out.wdata = m_wdata_;
     out.busy = mst_state_ != kIdle;
+    out.core_rst_req = core_rst2_;
     return out;
 }
 

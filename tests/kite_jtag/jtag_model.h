@@ -24,13 +24,15 @@ constexpr uint32_t kInsnIdcode = 0x01;
 constexpr uint32_t kInsnAccess = 0x08;
 constexpr uint32_t kInsnStream = 0x09;
 constexpr uint32_t kInsnStatus = 0x0A;
+constexpr uint32_t kInsnSysctl = 0x0B;
 constexpr uint32_t kInsnBypass = 0x1F;
 
 constexpr int kLenBypass = 1;
 constexpr int kLenIdcode = 32;
 constexpr int kLenAccess = 68;
 constexpr int kLenStream = 38;
-constexpr int kLenStatus = 24;
+constexpr int kLenStatus = 32;
+constexpr int kLenSysctl = 16;
 int dr_length(uint32_t instruction);
 
 constexpr uint32_t kOpNone = 0, kOpRead = 1, kOpWrite = 2;
@@ -38,18 +40,21 @@ constexpr uint32_t kAccNone = 0, kAccDone = 1, kAccBusy = 2, kAccLost = 3;
 constexpr uint32_t kRespOkay = 0, kRespDecode = 1, kRespBlocked = 2, kRespTimeout = 3;
 
 constexpr int kStatOverrun = 0, kStatError = 1, kStatErrorCode = 2, kStatLost = 4,
-              kStatTapReset = 5, kStatBusy = 6, kStatCountClear = 7, kStatCount = 8;
+              kStatTapReset = 5, kStatBusy = 6, kStatCountClear = 7, kStatCount = 8, kStatSysStatus = 24;
+// SYSCTL: set and clear bits shifted in; the request and the synchronized status captured.
+constexpr int kSysctlSet = 0, kSysctlClear = 1, kSysctlCoreReset = 0, kSysctlStatus = 8;
 
 enum MasterState : int { kFlush = 0, kResync = 1, kIdle = 2, kIssue = 3, kWaitResp = 4, kAck = 5, kLost = 6 };
 constexpr int kFlushCycles = 16;
 // Run-Test/Idle cycles after a launching Update before the next STREAM capture.
 constexpr int kStreamIdle = 2;
 
-constexpr uint32_t kDefaultIdcode = 0x04B4A001u;
+constexpr uint32_t kDefaultIdcode = 0x44B4A001u;   // version 1.0
 
 struct Params {
     uint32_t idcode = kDefaultIdcode;
     int addr_w = 30;
+    int sys_status_w = 4;
 };
 
 // ACCESS and STREAM field packing (the host driver uses these too).
@@ -65,8 +70,16 @@ Captured decode_stream(u128 bits);
 struct StatusBits {
     bool overrun = false, error = false, lost = false, tap_reset = false, busy = false;
     uint32_t error_code = 0, count = 0;
+    uint32_t sys_status = 0;
 };
 StatusBits decode_status(uint32_t bits);
+struct SysctlBits {
+    bool core_reset = false;
+    uint32_t sys_status = 0;
+    uint32_t other = 0;   // the bits that capture as zero
+};
+SysctlBits decode_sysctl(uint32_t bits);
+uint32_t sysctl_value(bool set, bool clear);
 
 // Master-port outputs of the clk side (registered).
 struct MasterOut {
@@ -75,6 +88,7 @@ struct MasterOut {
     uint32_t we = 0;
     uint32_t wdata = 0;
     bool busy = false;
+    bool core_rst_req = false;
 };
 
 class Model {
@@ -85,6 +99,10 @@ public:
     void trst(bool trst_n);          // the pin, at any time
     void tck_rise(bool tms, bool tdi);
     void tck_fall();
+    // The system's status levels, asynchronous to both clocks (bits above
+    // SYS_STATUS_W are not inputs of the block).
+    void set_sys_status(uint32_t levels) { sys_status_in_ = levels & status_mask(); }
+    uint32_t status_mask() const { return (1u << params_.sys_status_w) - 1u; }
     bool tdo() const { return tdo_; }
     bool tdo_oe() const { return tdo_oe_; }
     // clk domain: a rising edge with the inputs of the cycle it ends.
@@ -113,6 +131,9 @@ public:
     bool overrun() const { return overrun_; }
     bool in_flight() const { return req_level_ || ack_sync2_ || lost_sync2_ || answer_taken_; }
     uint32_t count() const { return count_; }
+    bool core_reset() const { return core_reset_; }
+    bool core_rst_req() const { return core_rst2_; }
+    uint32_t status_sync() const { return status_sync2_; }
 
 private:
     void reset_tck_side();
@@ -144,7 +165,12 @@ private:
     uint32_t acc_state_ = kAccNone, acc_resp_ = 0, acc_rdata_ = 0;
     bool overrun_ = false, error_ = false, lost_ = false, tap_reset_ = true;
     uint32_t error_code_ = 0, count_ = 0;
-    // clk side.
+    // The core-reset request (falling edge) and the status synchronizers (rising edge).
+    bool core_reset_ = false;
+    uint32_t sys_status_in_ = 0;
+    uint32_t status_sync1_ = 0, status_sync2_ = 0;
+    // clk side. The two flops that carry the request have no reset.
+    bool core_rst1_ = false, core_rst2_ = false;
     bool req_sync1_ = false, req_sync2_ = false;
     int mst_state_ = kFlush;
     int flush_count_ = 0;

@@ -30,8 +30,13 @@ JTAG_BIN_MODEL := $(BUILD)/kite_jtag/model/Vjtag_model
 JTAG_BIN_SMALL := $(BUILD)/kite_jtag/block_small/Vkite_jtag
 JTAG_SMALL_ADDR_W := 16
 JTAG_SMALL_IDCODE := 12345679
+JTAG_SMALL_SYS_STATUS_W := 1
 JTAG_SMALL_TESTS := idcode_random_state access_basic_r4 stream_load_r5 stream_wrap random_ops_rand \
-	rst_in_wait_r4 trst_mid_access_r4
+	rst_in_wait_r4 trst_mid_access_r4 dr_lengths sys_status_r4 sys_status_rand sysctl_set_clear_r4
+# The widest system status (SYS_STATUS_W 8), with the tests that read it.
+JTAG_BIN_WIDE := $(BUILD)/kite_jtag/block_wide/Vkite_jtag
+JTAG_WIDE_SYS_STATUS_W := 8
+JTAG_WIDE_TESTS := dr_lengths sys_status_r4 sys_status_rand sysctl_set_clear_rand random_ops_r4
 
 $(JTAG_BIN_TAP): $(JTAG_DEPS) $(JTAG_TB)/tap_unit.cpp $(JTAG_TB)/main.cpp $(JTAG_TB)/jtag_model.cpp
 	@mkdir -p $(dir $@)
@@ -53,9 +58,17 @@ $(JTAG_BIN_GUARD): $(JTAG_DEPS) $(JTAG_GUARD_CPP) $(JTAG_TB)/jtag_guard_top.v $(
 $(JTAG_BIN_SMALL): $(JTAG_DEPS) $(JTAG_BLOCK_CPP) $(JTAG_PROBE_VLT)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(VL_SIM_FLAGS) $(dir $@) --top-module kite_jtag -o Vkite_jtag $(JTAG_VFLAGS) \
-		-GADDR_W=$(JTAG_SMALL_ADDR_W) -GIDCODE=32\'h$(JTAG_SMALL_IDCODE) \
+		-GADDR_W=$(JTAG_SMALL_ADDR_W) -GIDCODE=32\'h$(JTAG_SMALL_IDCODE) -GSYS_STATUS_W=$(JTAG_SMALL_SYS_STATUS_W) \
 		$(JTAG_PROBE_VLT) $(JTAG_RTL) $(JTAG_SVA) $(JTAG_BLOCK_CPP) $(JTAG_CFLAGS) \
-		-CFLAGS -DJTAG_HARNESS_ADDR_W=$(JTAG_SMALL_ADDR_W) -CFLAGS -DJTAG_HARNESS_IDCODE=0x$(JTAG_SMALL_IDCODE)u
+		-CFLAGS -DJTAG_HARNESS_ADDR_W=$(JTAG_SMALL_ADDR_W) -CFLAGS -DJTAG_HARNESS_IDCODE=0x$(JTAG_SMALL_IDCODE)u \
+		-CFLAGS -DJTAG_HARNESS_SYS_STATUS_W=$(JTAG_SMALL_SYS_STATUS_W)
+
+$(JTAG_BIN_WIDE): $(JTAG_DEPS) $(JTAG_BLOCK_CPP) $(JTAG_PROBE_VLT)
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(VL_SIM_FLAGS) $(dir $@) --top-module kite_jtag -o Vkite_jtag $(JTAG_VFLAGS) \
+		-GSYS_STATUS_W=$(JTAG_WIDE_SYS_STATUS_W) \
+		$(JTAG_PROBE_VLT) $(JTAG_RTL) $(JTAG_SVA) $(JTAG_BLOCK_CPP) $(JTAG_CFLAGS) \
+		-CFLAGS -DJTAG_HARNESS_SYS_STATUS_W=$(JTAG_WIDE_SYS_STATUS_W)
 
 # Harness and model alone, a second model standing in for the design.
 $(JTAG_BIN_MODEL): $(JTAG_COMMON_CPP) $(JTAG_TB)/tests_block.cpp $(JTAG_TB)/dut_model.cpp $(wildcard $(JTAG_TB)/*.h)
@@ -83,10 +96,10 @@ define JTAG_PARAM_CHECK
 	else echo "FAIL jtag_param_$(2): no $(2) in the message"; cat $(BUILD)/kite_jtag/param_$(2).log; exit 1; fi
 endef
 
-JTAG_BINS := $(JTAG_BIN_TAP) $(JTAG_BIN_BLOCK) $(JTAG_BIN_SMALL) $(JTAG_BIN_GUARD)
+JTAG_BINS := $(JTAG_BIN_TAP) $(JTAG_BIN_BLOCK) $(JTAG_BIN_SMALL) $(JTAG_BIN_WIDE) $(JTAG_BIN_GUARD)
 
 .PHONY: test-kite_jtag test-kite_jtag-bins test-kite_jtag-known test-kite_jtag-model test-kite_jtag-params
-# The four builds are independent; they run side by side.
+# The five builds are independent; they run side by side.
 test-kite_jtag-bins:
 	@$(MAKE) --no-print-directory -j$(JOBS) $(JTAG_BINS)
 
@@ -94,6 +107,7 @@ test-kite_jtag: test-kite_jtag-bins test-kite_jtag-params
 	$(call JTAG_RUN,$(JTAG_BIN_TAP),$(JTAG_KNOWN_ISSUES))
 	$(call JTAG_RUN,$(JTAG_BIN_BLOCK),$(JTAG_KNOWN_ISSUES))
 	$(call JTAG_RUN,$(JTAG_BIN_SMALL),$(JTAG_KNOWN_ISSUES),$(JTAG_SMALL_TESTS))
+	$(call JTAG_RUN,$(JTAG_BIN_WIDE),$(JTAG_KNOWN_ISSUES),$(JTAG_WIDE_TESTS))
 	$(call JTAG_RUN,$(JTAG_BIN_GUARD),$(JTAG_KNOWN_ISSUES))
 	@$(MAKE) --no-print-directory test-kite_jtag-known
 
@@ -102,6 +116,8 @@ test-kite_jtag-params:
 	$(call JTAG_PARAM_CHECK,-GIDCODE=32\'h04B4A000,kite_jtag_IDCODE_bit0_clear)
 	$(call JTAG_PARAM_CHECK,-GADDR_W=11,kite_jtag_ADDR_W_out_of_range)
 	$(call JTAG_PARAM_CHECK,-GADDR_W=31,kite_jtag_ADDR_W_out_of_range)
+	$(call JTAG_PARAM_CHECK,-GSYS_STATUS_W=0,kite_jtag_SYS_STATUS_W_out_of_range)
+	$(call JTAG_PARAM_CHECK,-GSYS_STATUS_W=9,kite_jtag_SYS_STATUS_W_out_of_range)
 
 test-kite_jtag-model: $(JTAG_BIN_MODEL)
 	$(call JTAG_RUN,$(JTAG_BIN_MODEL),$(JTAG_KNOWN_ISSUES))

@@ -1,9 +1,12 @@
 // Block tests of kite_jtag with the bring-up port model: TAP and register tests through
 // the pins, single accesses with every response code, the 2,048-word STREAM load and
-// read-back with its throughput figure, overrun, and resets of either side in mid-access.
+// read-back with its throughput figure, overrun, resets of either side in mid-access,
+// the core-reset request with its latency and reset rules, the system status and busy.
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <random>
@@ -31,12 +34,16 @@ uint32_t win_addr(uint32_t window, uint32_t offset) { return (window << 27) | (o
 #define JTAG_HARNESS_ADDR_W 30
 #endif
 #ifndef JTAG_HARNESS_IDCODE
-#define JTAG_HARNESS_IDCODE 0x04B4A001u
+#define JTAG_HARNESS_IDCODE 0x44B4A001u
+#endif
+#ifndef JTAG_HARNESS_SYS_STATUS_W
+#define JTAG_HARNESS_SYS_STATUS_W 4
 #endif
 Params harness_params() {
     Params params;
     params.addr_w = JTAG_HARNESS_ADDR_W;
     params.idcode = JTAG_HARNESS_IDCODE;
+    params.sys_status_w = JTAG_HARNESS_SYS_STATUS_W;
     return params;
 }
 uint32_t addr_mask() { return JTAG_HARNESS_ADDR_W >= 32 ? ~0u : ((1u << JTAG_HARNESS_ADDR_W) - 1u); }
@@ -51,6 +58,9 @@ struct World {
     World(const std::string& name, uint64_t seed, const Clocking& clocking, const Params& given = harness_params())
         : params(given), port(seed * 31 + 7 + g_run_options.seed, given.addr_w),
           dut(make_block_dut(&port, given, seed)), bench(name, clocking, dut.get(), given) {
+        // Every block test drives sys_status: a bit changes every 150 clk cycles on average.
+        bench.status_period = 150;
+        bench.status_seed = seed;
         bench.on_clk = [this]() {
             if (!port.error.empty()) bench.fail(port.error);
             if (hook) hook();
@@ -178,7 +188,7 @@ bool test_bypass() {
     World world("bypass", 5, clocking_for("r5", 5));
     if (!world.start()) return false;
     std::mt19937_64 rng(5 + g_run_options.seed);
-    const uint32_t codes[] = {kInsnBypass, 0x00, 0x02, 0x0B, 0x10, 0x1E};
+    const uint32_t codes[] = {kInsnBypass, 0x00, 0x02, 0x0C, 0x10, 0x1E};
     for (uint32_t code : codes) {
         world.host().ir_scan(code);
         const u128 pattern = (u128(rng()) << 64 | rng()) & ((u128(1) << 40) - 1);
@@ -191,14 +201,17 @@ bool test_bypass() {
     return true;
 }
 
-// BYPASS for every code that is not IDCODE, ACCESS, STREAM or STATUS (28 codes): a
-// one-bit delay, and no bring-up access from its Update.
+// BYPASS for every code that is not IDCODE, ACCESS, STREAM, STATUS or SYSCTL (27 codes):
+// a one-bit delay, and no bring-up access from its Update.
 bool test_bypass_all_codes() {
     World world("bypass_all_codes", 6, clocking_for("r4", 6));
     if (!world.start()) return false;
     std::mt19937_64 rng(6 + g_run_options.seed);
     for (uint32_t code = 0; code < 32; ++code) {
-        if (code == kInsnIdcode || code == kInsnAccess || code == kInsnStream || code == kInsnStatus) continue;
+        if (code == kInsnIdcode || code == kInsnAccess || code == kInsnStream || code == kInsnStatus ||
+            code == kInsnSysctl) {
+            continue;
+        }
         world.host().ir_scan(code);
         const u128 pattern = u128(rng()) & ((u128(1) << 24) - 1);
         const int scan = world.host().dr_scan(pattern, 24);
@@ -219,7 +232,7 @@ bool test_dr_lengths() {
         int len;
     };
     const Case cases[] = {{kInsnIdcode, kLenIdcode}, {kInsnAccess, kLenAccess}, {kInsnStream, kLenStream},
-                          {kInsnStatus, kLenStatus}, {kInsnBypass, kLenBypass}};
+                          {kInsnStatus, kLenStatus}, {kInsnSysctl, kLenSysctl}, {kInsnBypass, kLenBypass}};
     std::mt19937_64 rng(9);
     for (const Case& item : cases) {
         world.host().ir_scan(item.code);
@@ -1389,6 +1402,526 @@ bool test_random_ops(const std::string& variant, bool hold_check = false) {
                   "random run made too few accesses, or no overrun or LOST answer");
 }
 
+// ---------------------------------------------------------------- core-reset request
+
+// The request as the tck side must hold it, from the test's own scans (the SYSCTL
+// table, TRST*, Test-Logic-Reset), and the port rule of section "Core-reset request":
+// core_rst_req after each clk edge is the request at the clk edge before (two flops
+// that rst does not touch), so it follows a change at the second clk edge after it.
+class RequestWatch {
+public:
+    explicit RequestWatch(World& world) : world_(world) {}
+    // The script: the request the test expects after each SYSCTL Update, in order.
+    bool planned = false;
+    void plan(bool set, bool clear) {
+        if (set && !clear) planned = true;
+        if (clear && !set) planned = false;
+        updates_.push_back(planned);
+    }
+    void plan_reset() { planned = false; }
+    // Called after every falling tck edge.
+    void tck_fall() {
+        Bench& bench = world_.bench;
+        if (bench.model.tap_rst()) return;
+        const int state = bench.model.tap_state();
+        if (state == kTestLogicReset) change(false);
+        if (state == kUpdateDr && bench.model.instruction() == kInsnSysctl) {
+            if (updates_.empty()) {
+                bench.fail("a SYSCTL Update the test did not plan");
+                return;
+            }
+            change(updates_.front());
+            updates_.pop_front();
+        }
+    }
+    void trst(bool trst_n) {
+        world_.bench.set_trst_n(trst_n);
+        if (!trst_n) change(false);
+    }
+    // Called after every clk edge.
+    void clk_edge() {
+        Bench& bench = world_.bench;
+        const bool port = world_.dut->master().core_rst_req;
+        if (primed_ && port != sampled_) {
+            bench.fail(std::string("core_rst_req ") + (port ? "1" : "0") + " is not the request at the clk edge before (" +
+                       (sampled_ ? "1" : "0") + ")");
+        }
+        if (primed_ && port != last_port_) {
+            ++port_changes;
+            const double latency = double(bench.now - event_time_) / double(bench.clocking.clk_period);
+            latency_min = std::min(latency_min, latency);
+            latency_max = std::max(latency_max, latency);
+        }
+        sampled_ = request_;
+        last_port_ = port;
+        primed_ = true;
+    }
+    bool request() const { return request_; }
+    bool all_updates_seen() const { return updates_.empty(); }
+    uint64_t changes = 0, port_changes = 0;
+    double latency_min = 1e9, latency_max = 0;
+    // The latency table: more than 1 C, at most 2 C (no crossing delay in simulation).
+    bool latency_ok() const { return port_changes == 0 || (latency_min > 1.0 && latency_max <= 2.0); }
+    std::string summary() const {
+        char text[160];
+        std::snprintf(text, sizeof text, "%llu request changes, %llu at the port, latency %.2f to %.2f clk periods",
+                      (unsigned long long)changes, (unsigned long long)port_changes,
+                      port_changes ? latency_min : 0.0, latency_max);
+        return text;
+    }
+
+private:
+    void change(bool value) {
+        if (value != request_) {
+            ++changes;
+            event_time_ = world_.bench.now;
+        }
+        request_ = value;
+    }
+    World& world_;
+    std::deque<bool> updates_;
+    bool request_ = false;
+    bool sampled_ = false;
+    bool last_port_ = false;
+    bool primed_ = false;
+    int64_t event_time_ = 0;
+};
+
+// A SYSCTL scan with the two low bits and, in the ignored bits, `junk`; the watch is told.
+int sysctl_scan(World& world, RequestWatch& watch, bool set, bool clear, uint32_t junk = 0) {
+    const int scan = world.host().dr_scan((junk & 0xFFFCu) | sysctl_value(set, clear), kLenSysctl);
+    watch.plan(set, clear);
+    return scan;
+}
+
+void watch_hooks(World& world, RequestWatch& watch, std::function<void()> clk_extra = nullptr,
+                 std::function<void()> fall_extra = nullptr) {
+    world.hook = [&watch, clk_extra]() {
+        watch.clk_edge();
+        if (clk_extra) clk_extra();
+    };
+    world.bench.on_tck_fall = [&watch, fall_extra]() {
+        watch.tck_fall();
+        if (fall_extra) fall_extra();
+    };
+}
+
+bool watch_done(World& world, RequestWatch& watch, const std::string& name) {
+    std::printf("%s: %s\n", name.c_str(), watch.summary().c_str());
+    if (!expect(world.bench, watch.all_updates_seen(), "planned SYSCTL Updates not all seen")) return false;
+    return expect(world.bench, watch.latency_ok(), "core_rst_req latency outside the latency table");
+}
+
+// Requests and clears with every combination of the two bits and random ignored bits
+// (all ones among them), ACCESS reads in between: the capture shows the request,
+// core_rst_req follows at the second clk edge after each Update-DR, and the accesses
+// are untouched by it.
+bool test_sysctl_set_clear(const std::string& variant) {
+    const std::string name = "sysctl_set_clear_" + variant;
+    World world(name, 91, clocking_for(variant, 91));
+    world.port.grant_hi = 3;
+    world.port.resp_lo = 1;
+    world.port.resp_hi = 4;
+    world.port.latency_changed();
+    if (!world.start()) return false;
+    RequestWatch watch(world);
+    watch_hooks(world, watch);
+    Host& host = world.host();
+    std::mt19937_64 rng(91 + g_run_options.seed);
+    struct Step {
+        bool before;
+        int scan;
+    };
+    std::vector<Step> steps;
+    std::vector<int> reads;
+    const bool fixed[][2] = {{1, 0}, {0, 0}, {1, 1}, {0, 1}, {1, 1}, {0, 0}, {1, 0}, {1, 0}, {0, 1}, {0, 1}};
+    host.ir_scan(kInsnSysctl);
+    for (int i = 0; i < 60; ++i) {
+        const bool set = i < 10 ? fixed[i][0] : bool(rng() & 1);
+        const bool clear = i < 10 ? fixed[i][1] : bool(rng() & 1);
+        // A scan of all ones now and then: a floating, pulled-up TDI.
+        const uint32_t junk = (set && clear && (rng() & 1)) ? 0xFFFF : uint32_t(rng());
+        const bool before = watch.planned;
+        steps.push_back({before, sysctl_scan(world, watch, set, clear, junk)});
+        host.idle(int(rng() % 7));
+        if (i % 8 == 7) {
+            host.ir_scan(kInsnAccess);
+            reads.push_back(world.access(kOpRead, 0, win_addr(kWinRam, uint32_t(i)), 0, world.settle(8)));
+            host.ir_scan(kInsnSysctl);
+        }
+    }
+    host.ir_scan(kInsnAccess);
+    const int poll = world.access(kOpNone, 0, 0, 0);
+    if (!world.run() || !world.bench.run_clk(8)) return false;
+    for (size_t i = 0; i < steps.size(); ++i) {
+        const SysctlBits got = decode_sysctl(uint32_t(world.host().result(steps[i].scan)));
+        if (got.core_reset != steps[i].before || got.other != 0) {
+            return world.bench.fail("SYSCTL capture " + std::to_string(i) + ": request " +
+                                    std::to_string(got.core_reset) + ", expected " + std::to_string(steps[i].before) +
+                                    ", bits 7:1 " + hex(got.other));
+        }
+    }
+    // Each read reports DONE at the next read (or the poll); none is lost or refused.
+    for (size_t i = 0; i < reads.size(); ++i) {
+        const Captured got = world.acc(i + 1 < reads.size() ? reads[i + 1] : poll);
+        const uint32_t addr = win_addr(kWinRam, uint32_t(8 * i + 7)) & addr_mask();
+        if (!check_capture(world.bench, got, kAccDone, 0, PortModel::initial_word(addr), "read " + std::to_string(i))) {
+            return false;
+        }
+    }
+    if (!expect(world.bench, world.port.log.size() == reads.size(), "bring-up accesses from SYSCTL scans")) {
+        return false;
+    }
+    if (!expect(world.bench, watch.port_changes == watch.changes && watch.changes >= 6,
+                "core_rst_req changes differ from the request's")) {
+        return false;
+    }
+    return watch_done(world, watch, name);
+}
+
+// TRST* (with TCK stopped, or running) and Test-Logic-Reset by five TMS-high edges
+// while the core is held and an access is in flight: the request clears,
+// core_rst_req falls at the second clk edge, tap_reset sets, the access is lost (NONE)
+// and was performed at most once.
+enum class TapResetKind { kTrstStopped, kTrstRunning, kTlr };
+
+bool test_sysctl_reset_held(const std::string& name, TapResetKind kind, const std::string& variant) {
+    World world(name + "_" + variant, 93, clocking_for(variant, 93));
+    world.port.resp_lo = world.port.resp_hi = 60;
+    world.port.latency_changed();
+    if (!world.start()) return false;
+    Bench& bench = world.bench;
+    RequestWatch watch(world);
+    int falls_after_launch = -1;
+    watch_hooks(world, watch, nullptr, [&]() {
+        if (falls_after_launch < 0 && bench.model.req_level()) falls_after_launch = 0;
+        if (falls_after_launch < 0) return;
+        ++falls_after_launch;
+        if (kind == TapResetKind::kTrstRunning) {
+            if (falls_after_launch == 3) watch.trst(false);
+            if (falls_after_launch == 12) watch.trst(true);
+        }
+    });
+    Host& host = world.host();
+    const uint32_t addr = win_addr(kWinRam, 0x5C);
+    host.ir_scan(kInsnStatus);
+    world.status(1u << kStatTapReset);
+    host.ir_scan(kInsnSysctl);
+    sysctl_scan(world, watch, true, false);
+    host.idle(3);
+    if (!world.run() || !bench.run_clk(4)) return false;
+    if (!expect(bench, world.dut->master().core_rst_req, "core_rst_req not set by the request")) return false;
+    host.ir_scan(kInsnAccess);
+    world.access(kOpWrite, 0xF, addr, 0xC0DEC0DE, 0);
+    if (kind == TapResetKind::kTlr) {
+        host.reset_tap(5);
+        watch.plan_reset();
+    }
+    if (kind == TapResetKind::kTrstRunning) {
+        host.idle(24);
+        watch.plan_reset();
+    }
+    if (!world.run()) return false;
+    if (kind == TapResetKind::kTrstStopped) {
+        for (int i = 0; i < 200 && bench.model.master_state() != kWaitResp; ++i) {
+            if (!bench.run_clk(1)) return false;
+        }
+        if (!expect(bench, bench.model.master_state() == kWaitResp, "master not in WAIT_RESP")) return false;
+        watch.trst(false);
+        watch.plan_reset();
+        if (!bench.run_clk(9)) return false;
+        watch.trst(true);
+    }
+    if (kind != TapResetKind::kTlr) {
+        host.state = kTestLogicReset;
+        host.reset_tap(5);
+    }
+    if (!bench.run_clk(6)) return false;
+    if (!expect(bench, !world.dut->master().core_rst_req, "core_rst_req still high after the TAP reset")) return false;
+    host.idle(world.settle(60));
+    host.ir_scan(kInsnStatus);
+    const int st = world.status(0);
+    host.ir_scan(kInsnSysctl);
+    const int sc = sysctl_scan(world, watch, false, false);
+    host.ir_scan(kInsnAccess);
+    const int poll = world.access(kOpRead, 0, addr, 0, world.settle(60));
+    const int read = world.access(kOpNone, 0, 0, 0);
+    if (!world.run()) return false;
+    const StatusBits stat = world.stat(st);
+    if (!expect(bench, stat.tap_reset && stat.count == 0 && !stat.busy, "STATUS after the TAP reset")) return false;
+    if (!expect(bench, !decode_sysctl(uint32_t(world.host().result(sc))).core_reset, "SYSCTL shows the request")) {
+        return false;
+    }
+    if (!check_capture(bench, world.acc(poll), kAccNone, 0, 0, "previous access after the TAP reset")) return false;
+    const Captured got = world.acc(read);
+    if (!expect(bench, got.state == kAccDone && (got.data == 0xC0DEC0DE || got.data == PortModel::initial_word(addr)),
+                "read after the TAP reset")) {
+        return false;
+    }
+    const size_t writes = std::count_if(world.port.log.begin(), world.port.log.end(),
+                                        [](const PortAccess& access) { return access.we != 0; });
+    if (!expect(bench, writes <= 1 && (writes == 1) == (got.data == 0xC0DEC0DE), "phantom or replayed write")) {
+        return false;
+    }
+    return watch_done(world, watch, name + "_" + variant);
+}
+
+// rst pulses in every master state, the request held and the request clear, accesses
+// running: core_rst_req never changes (the watch checks it at every clk edge).
+bool test_sysctl_rst_sweep() {
+    // FLUSH, RESYNC and LOST follow a reset: a reset in WAIT_RESP that no target counts
+    // leads there while the request waits.
+    const std::vector<int> targets = {kIdle, kIssue, kWaitResp, kAck, kFlush, kResync, kLost};
+    for (const bool held : {true, false}) {
+        World world(std::string("sysctl_rst_sweep ") + (held ? "held" : "clear"), 95, clocking_for("rand", 95));
+        world.port.grant_hi = 3;
+        world.port.resp_lo = 2;
+        world.port.resp_hi = 6;
+        world.port.latency_changed();
+        if (!world.start()) return false;
+        Bench& bench = world.bench;
+        RequestWatch watch(world);
+        std::vector<int> met(kLost + 1, 0);
+        size_t next = 0;
+        int hold = 0;
+        std::mt19937_64 rng(95 + g_run_options.seed);
+        bool armed = false;
+        watch_hooks(world, watch, [&]() {
+            if (!armed) return;
+            if (hold > 0) {
+                if (--hold == 0) bench.rst = false;
+                return;
+            }
+            const int state = bench.model.master_state();
+            const int target = targets[next % targets.size()];
+            const bool after_reset = target == kFlush || target == kResync || target == kLost;
+            if (state == target && (after_reset || rng() % 3 == 0)) {
+                ++met[state];
+                ++next;
+                bench.rst = true;
+                hold = 1 + int(rng() % 3);
+            } else if (after_reset && state == kWaitResp) {
+                bench.rst = true;
+                hold = 1;
+            }
+        });
+        Host& host = world.host();
+        host.ir_scan(kInsnSysctl);
+        sysctl_scan(world, watch, held, !held);
+        host.idle(4);
+        if (!world.run() || !bench.run_clk(4)) return false;
+        if (!expect(bench, world.dut->master().core_rst_req == held, "request not as set")) return false;
+        armed = true;
+        const uint64_t changes_before = watch.port_changes;
+        host.ir_scan(kInsnAccess);
+        for (int round = 0; round < 400 && next < 3 * targets.size(); ++round) {
+            for (int i = 0; i < 4; ++i) {
+                world.access(kOpRead, 0, win_addr(kWinRam, uint32_t(rng() % 64)), 0, int(rng() % 12));
+            }
+            if (!world.run()) return false;
+            if (!bench.run_clk(rng() % 30)) return false;
+        }
+        armed = false;
+        bench.rst = false;
+        if (!bench.run_clk(40)) return false;
+        std::string counts;
+        for (int state : targets) counts += " " + std::string(master_name(state)) + " " + std::to_string(met[state]);
+        std::printf("sysctl_rst_sweep %s: rst met%s\n", held ? "held" : "clear", counts.c_str());
+        for (int state : targets) {
+            if (met[state] == 0) return bench.fail(std::string("no rst met the master in ") + master_name(state));
+        }
+        if (!expect(bench, world.dut->master().core_rst_req == held && watch.port_changes == changes_before,
+                    "core_rst_req changed across rst")) {
+            return false;
+        }
+        if (!watch_done(world, watch, held ? "sysctl_rst_sweep held" : "sysctl_rst_sweep clear")) return false;
+    }
+    return true;
+}
+
+// The bench drives rst from core_rst_req: the request holds and the clk side stays in
+// reset (an access launched meanwhile never reaches the port); clearing the request
+// releases rst, the master leaves it through FLUSH and RESYNC, answers that access
+// LOST, and the next access is DONE.
+bool test_sysctl_into_rst() {
+    World world("sysctl_into_rst", 97, clocking_for("r5", 97));
+    if (!world.start()) return false;
+    Bench& bench = world.bench;
+    RequestWatch watch(world);
+    uint64_t rst_cycles = 0;
+    std::vector<int> states_after;
+    bool released = false;
+    watch_hooks(world, watch, [&]() {
+        const bool request = world.dut->master().core_rst_req;
+        if (bench.rst && !request) released = true;
+        bench.rst = request;
+        if (request) ++rst_cycles;
+        if (released && states_after.size() < 40) states_after.push_back(bench.model.master_state());
+    });
+    Host& host = world.host();
+    const uint32_t addr = win_addr(kWinRam, 0x3E);
+    host.ir_scan(kInsnSysctl);
+    sysctl_scan(world, watch, true, false);
+    host.idle(10);
+    host.ir_scan(kInsnAccess);
+    world.access(kOpWrite, 0xF, addr, 0x600DF00D, 40);
+    host.ir_scan(kInsnSysctl);
+    const int held = sysctl_scan(world, watch, false, false);
+    host.idle(40);
+    if (!world.run()) return false;
+    if (!expect(bench, bench.rst && world.dut->master().core_rst_req && bench.model.master_state() == kFlush,
+                "the clk side is not held in reset by the request")) {
+        return false;
+    }
+    if (!expect(bench, world.port.log.empty(), "an access reached the port while the clk side was in reset")) {
+        return false;
+    }
+    sysctl_scan(world, watch, false, true);
+    host.idle(world.settle(3) + 12);
+    host.ir_scan(kInsnAccess);
+    const int poll = world.access(kOpRead, 0, addr, 0, world.settle(3));
+    const int read = world.access(kOpNone, 0, 0, 0);
+    if (!world.run()) return false;
+    if (!expect(bench, decode_sysctl(uint32_t(host.result(held))).core_reset, "SYSCTL does not show the request")) {
+        return false;
+    }
+    if (!expect(bench, released && !bench.rst, "clearing the request did not release rst")) return false;
+    // FLUSH for 16 cycles from the release, then RESYNC, then LOST (the write was waiting).
+    // The first entry is the last edge with rst high.
+    bool order = states_after.size() >= size_t(kFlushCycles + 2);
+    for (int i = 0; order && i < kFlushCycles; ++i) order = states_after[i] == kFlush;
+    if (order) {
+        order = states_after[kFlushCycles] == kResync && states_after[kFlushCycles + 1] == kLost;
+    }
+    if (!expect(bench, order, "the master did not leave reset through FLUSH and RESYNC")) return false;
+    if (!check_capture(bench, world.acc(poll), kAccLost, 0, 0, "access launched while held in reset")) return false;
+    if (!check_capture(bench, world.acc(read), kAccDone, 0, PortModel::initial_word(addr), "read after the release")) {
+        return false;
+    }
+    if (!expect(bench, world.port.log.size() == 1 && world.port.log[0].we == 0, "phantom access at the port")) {
+        return false;
+    }
+    std::printf("sysctl_into_rst: clk side held in reset %llu cycles\n", (unsigned long long)rst_cycles);
+    return watch_done(world, watch, "sysctl_into_rst");
+}
+
+// ---------------------------------------------------------------- system status
+
+// sys_status changed at random times, from the clk domain and at tck edges: every
+// SYSCTL and STATUS capture shows the levels that were stable before rising tck edge
+// m - 2, with m the capture edge (section "System status": a level stable before edge
+// k is captured at edge k + 2 or later), zero above SYS_STATUS_W.
+bool test_sys_status(const std::string& variant) {
+    const std::string name = "sys_status_" + variant;
+    World world(name, 99, clocking_for(variant, 99));
+    Bench& bench = world.bench;
+    bench.status_period = 3;
+    if (!world.start()) return false;
+    std::mt19937_64 rng(99 + g_run_options.seed);
+    struct Capture {
+        uint64_t edge;
+        uint32_t instruction;
+    };
+    std::vector<Capture> captures;
+    int last_fall_state = -1;
+    bench.on_tck_fall = [&]() {
+        if (last_fall_state == kCaptureDr) captures.push_back({bench.tck_cycles, bench.model.instruction()});
+        last_fall_state = bench.model.tap_state();
+        if (rng() % 4 == 0) bench.set_sys_status(uint32_t(rng()));
+    };
+    Host& host = world.host();
+    struct Scan {
+        int scan;
+        uint32_t instruction;
+    };
+    std::vector<Scan> scans;
+    for (int i = 0; i < 240; ++i) {
+        const uint32_t insn = (i / 6) % 2 ? kInsnStatus : kInsnSysctl;
+        if (i % 6 == 0) host.ir_scan(insn);
+        scans.push_back({host.dr_scan(0, dr_length(insn), (rng() % 6 == 0) ? int(rng() % 8) : -1), insn});
+        host.idle(int(rng() % 4));
+    }
+    if (!world.run()) return false;
+    // The IR scans' Capture-DR? None: an IR scan passes Select-DR-Scan only.
+    if (!expect(bench, captures.size() == scans.size(), "captures seen: " + std::to_string(captures.size()))) {
+        return false;
+    }
+    auto levels_at = [&](uint64_t edge) {
+        uint32_t levels = 0;
+        for (const auto& change : bench.status_changes) {
+            if (change.tck_edges + 1 <= edge) levels = change.levels;
+        }
+        return levels;
+    };
+    const uint32_t mask = (1u << world.params.sys_status_w) - 1u;
+    int differing = 0;
+    uint32_t previous = ~0u;
+    for (size_t i = 0; i < scans.size(); ++i) {
+        const uint32_t bits = uint32_t(host.result(scans[i].scan));
+        const uint32_t got = scans[i].instruction == kInsnStatus ? decode_status(bits).sys_status
+                                                                 : decode_sysctl(bits).sys_status;
+        const uint32_t want = levels_at(captures[i].edge - 2) & mask;
+        if (captures[i].instruction != scans[i].instruction || got != want) {
+            char text[200];
+            std::snprintf(text, sizeof text, "capture %zu (%s) at tck edge %llu: sys_status 0x%02x, expected 0x%02x",
+                          i, scans[i].instruction == kInsnStatus ? "STATUS" : "SYSCTL",
+                          (unsigned long long)captures[i].edge, got, want);
+            return bench.fail(text);
+        }
+        if (got != previous) ++differing;
+        previous = got;
+    }
+    std::printf("%s: %zu captures, %d changes between captures, %zu level changes, SYS_STATUS_W %d\n", name.c_str(),
+                scans.size(), differing, bench.status_changes.size(), world.params.sys_status_w);
+    return expect(bench, differing > 20, "too few status changes seen");
+}
+
+// busy from its own flop: it rises at the edge that raises m_dbg_req, is high whenever
+// m_dbg_req is, is high after every rst edge, and is low in IDLE (checked with the
+// port's outputs alone, beside the model's edge-by-edge comparison).
+bool test_busy_timing(const std::string& variant) {
+    World world("busy_timing_" + variant, 101, clocking_for(variant, 101));
+    world.port.grant_hi = 5;
+    world.port.resp_lo = 1;
+    world.port.resp_hi = 7;
+    world.port.latency_changed();
+    if (!world.start()) return false;
+    Bench& bench = world.bench;
+    std::mt19937_64 rng(101 + g_run_options.seed);
+    MasterOut last = world.dut->master();
+    bool rst_before = false;
+    uint64_t rises = 0, falls = 0;
+    int hold = 0;
+    world.hook = [&]() {
+        const MasterOut now = world.dut->master();
+        if (now.req && !last.req && !(now.busy && !last.busy)) bench.fail("m_dbg_req rose without busy rising");
+        if (now.req && !now.busy) bench.fail("m_dbg_req high with busy low");
+        if (rst_before && !now.busy) bench.fail("busy low after an rst edge");
+        if (!now.busy && last.busy) ++falls;
+        if (now.busy && !last.busy) ++rises;
+        rst_before = bench.rst_applied();
+        last = now;
+        if (hold > 0) {
+            if (--hold == 0) bench.rst = false;
+        } else if (rng() % 2500 == 0) {
+            bench.rst = true;
+            hold = 1 + int(rng() % 2);
+        }
+    };
+    Host& host = world.host();
+    host.ir_scan(kInsnAccess);
+    for (int i = 0; i < 120; ++i) world.access(kOpRead, 0, win_addr(kWinRam, uint32_t(i)), 0, int(rng() % 16));
+    if (!world.run()) return false;
+    world.hook = nullptr;
+    bench.rst = false;
+    if (!bench.run_clk(60)) return false;
+    if (!expect(bench, !world.dut->master().busy && rises > 60 && falls == rises, "busy did not return low")) {
+        return false;
+    }
+    std::printf("busy_timing_%s: busy rose %llu times\n", variant.c_str(), (unsigned long long)rises);
+    return true;
+}
+
 const std::vector<std::string> kVariants = {"r4", "r5", "r8", "rand"};
 
 struct Registrations {
@@ -1447,6 +1980,23 @@ struct Registrations {
         for (const std::string& variant : {std::string("r4"), std::string("r8"), std::string("r12")}) {
             registry()["random_ops_hold_" + variant] = [variant] { return test_random_ops(variant, true); };
         }
+        // The core-reset request, the system status and busy (release 1.0).
+        for (const std::string& variant : kVariants) {
+            registry()["sysctl_set_clear_" + variant] = [variant] { return test_sysctl_set_clear(variant); };
+        }
+        for (const std::string& variant : {std::string("r4"), std::string("rand")}) {
+            registry()["sysctl_trst_held_" + variant] = [variant] {
+                return test_sysctl_reset_held("sysctl_trst_held", TapResetKind::kTrstStopped, variant) &&
+                       test_sysctl_reset_held("sysctl_trst_held_running", TapResetKind::kTrstRunning, variant);
+            };
+            registry()["sysctl_tlr_held_" + variant] = [variant] {
+                return test_sysctl_reset_held("sysctl_tlr_held", TapResetKind::kTlr, variant);
+            };
+            registry()["sys_status_" + variant] = [variant] { return test_sys_status(variant); };
+            registry()["busy_timing_" + variant] = [variant] { return test_busy_timing(variant); };
+        }
+        registry()["sysctl_rst_sweep"] = test_sysctl_rst_sweep;
+        registry()["sysctl_into_rst"] = test_sysctl_into_rst;
         for (const std::string& variant : {std::string("r4"), std::string("rand")}) {
             registry()["overrun_update_" + variant] = [variant] { return test_overrun_update(variant); };
             registry()["rst_in_issue_" + variant] = [variant] { return test_rst_in_issue(variant); };

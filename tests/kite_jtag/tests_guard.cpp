@@ -1,7 +1,9 @@
 // Tests of kite_jtag with kite_guard: the loader writes the GCD routine into RAM through
 // the guard's bring-up port while the core is held, the core runs it to its results,
-// and the loader reads the guard's fault registers and frozen trace; then a load of
-// 2,048 words while the core runs the routine (full core load, zero-wait memory).
+// and the loader reads the guard's fault registers and frozen trace; a load of 2,048
+// words while the core runs the routine; GCD loaded with the core held by core_rst_req;
+// TRST*, Test-Logic-Reset and rst swept over the master states with the core running.
+#include <algorithm>
 #include <cstdio>
 #include <fstream>
 #include <map>
@@ -38,7 +40,7 @@ constexpr uint32_t kFreeWords = 256;
 constexpr uint32_t kRegWindow = 7u << 27;
 constexpr uint32_t kRegId = 0x00, kRegFaultStatus = 0x04, kRegFaultCount = 0x08, kRegTraceCtrl = 0x0B,
                    kRegCycle = 0x0C, kRegTraceBase = 0x80;
-constexpr uint32_t kGuardId = 0x4B470100u;   // "KG", major version 1, minor 0
+constexpr uint32_t kGuardId = 0x4B470101u;   // "KG", major version 1, minor 1 (guard release 1.1)
 constexpr int kTraceDepth = 32;
 constexpr double kTckNominalHz = 12.5e6;
 constexpr double kStreamWordsPerSecondTarget = 284090.0;
@@ -408,11 +410,326 @@ bool test_guard_stream_rate() {
     return ok || bench.fail("STREAM target missed with the guard");
 }
 
+// The harness wires the core's reset to rst or core_rst_req and never holds the core
+// itself: the core runs the routine from power-up unless reset. The clk side is held
+// in reset while the host sets the request; then rst falls, the host loads GCD by
+// ACCESS and STREAM, reads the core held (sys_status bit 0) in SYSCTL and STATUS,
+// clears the request, and the routine's results are checked against std::gcd.
+bool test_guard_gcd_core_reset() {
+    GuardWorld world("guard_gcd_core_reset", 87, guard_clocking(87));
+    Bench& bench = world.bench;
+    Image image;
+    if (!make_image(image)) return bench.fail("cannot read the GCD listing or its input pairs");
+    world.dut->set_core(new tb::GcdCore(image.listing.entry));
+    bench.keep_rst = true;
+    if (!bench.start()) return false;
+    Host& host = world.host();
+    host.ir_scan(kInsnSysctl);
+    host.dr_scan(sysctl_value(true, false), kLenSysctl);
+    host.idle(3);
+    if (!bench.run_host() || !bench.run_clk(4)) return false;
+    if (!world.dut->master().core_rst_req) return bench.fail("core_rst_req not set by the request");
+    bench.rst = false;
+    if (!bench.run_clk(40)) return false;
+    if (!world.dut->core_held()) return bench.fail("the core is not held after rst fell");
+    world.armed = true;
+    Loader loader{host};
+    const auto runs = runs_of(image);
+    size_t words = 0;
+    bench.on_clk = [&]() {
+        if (!bench.rst_applied() && world.dut->fault() && world.armed) bench.fail("the guard reported a fault");
+        if (world.dut->core_held() && !world.dut->core_rst_req_port()) bench.fail("core held without a request");
+    };
+    for (const auto& run : runs) {
+        loader.write(run.first, run.second);
+        words += run.second.size();
+    }
+    std::vector<std::vector<int>> reads;
+    for (const auto& run : runs) reads.push_back(loader.read(run.first, run.second.size()));
+    host.ir_scan(kInsnSysctl);
+    const int held_sysctl = host.dr_scan(0, kLenSysctl);
+    const int held_status = loader.status();
+    if (!bench.run_host()) return false;
+    if (world.dut->core_requests() != 0) return bench.fail("the held core made memory requests");
+    for (size_t i = 0; i < runs.size(); ++i) {
+        if (!read_ok(bench, host, reads[i], runs[i].second, "read-back of the load")) return false;
+    }
+    const SysctlBits sysctl = decode_sysctl(uint32_t(host.result(held_sysctl)));
+    const StatusBits stat = decode_status(uint32_t(host.result(held_status)));
+    if (!sysctl.core_reset || sysctl.sys_status != 1 || stat.sys_status != 1) {
+        return bench.fail("sys_status while held: SYSCTL request " + std::to_string(sysctl.core_reset) + " status " +
+                          std::to_string(sysctl.sys_status) + ", STATUS " + std::to_string(stat.sys_status) +
+                          " (expected the core held, bit 0, alone)");
+    }
+    if (stat.overrun || stat.error || stat.count != 2 * words) return bench.fail("STATUS after the load");
+    // Release the core by clearing the request.
+    host.ir_scan(kInsnSysctl);
+    host.dr_scan(sysctl_value(false, true), kLenSysctl);
+    host.idle(3);
+    if (!bench.run_host()) return false;
+    if (!run_until_done(world, 3000000)) return false;
+    if (!check_gcd(world, image)) return false;
+    host.ir_scan(kInsnSysctl);
+    const int run_sysctl = host.dr_scan(0, kLenSysctl);
+    if (!bench.run_host()) return false;
+    const SysctlBits after = decode_sysctl(uint32_t(host.result(run_sysctl)));
+    if (after.core_reset || (after.sys_status & 1)) return bench.fail("SYSCTL after the release shows the core held");
+    std::printf("guard_gcd_core_reset: %zu words loaded with the core held, routine run after the release, %s\n",
+                words, bench.clocking.name().c_str());
+    return true;
+}
+
+// ---------------------------------------------------------------- reset sweeps with the guard
+
+enum class GuardReset { kRst, kTrst, kTlr };
+
+const char* guard_master_name(int state) {
+    static const char* const names[] = {"FLUSH", "RESYNC", "IDLE", "ISSUE", "WAIT_RESP", "ACK", "LOST"};
+    return state >= 0 && state <= kLost ? names[state] : "?";
+}
+
+// One point: the core runs GCD; the host writes A (unique data) and the reset of `kind`
+// meets the master in `state` at its `offset`-th edge there (rst and TRST*, placed from
+// the clk side; FLUSH, RESYNC and LOST after a first rst in WAIT_RESP), or Test-Logic-
+// Reset `delay` TCKs after the launch (its first falling edge names the state met).
+// TCK stops after the launch (`running` false) or keeps running. Then the host polls
+// and writes B. The guard's bring-up accepts and memory-port writes show A at most once
+// (exactly once where the reset table says it is performed, never where it says none),
+// B once, nothing else; the host sees LOST, DONE or tap_reset as the table says.
+struct GuardPoint {
+    int state = kIdle;
+    int offset = 0;
+    int delay = 0;
+    bool prior_rst = false;
+    bool running = false;
+    uint32_t mem_latency = 0;   // RAM grant latency: longer WAIT_RESP
+};
+
+enum class PointResult { kPass, kFail, kNotReached };
+
+PointResult guard_reset_point(const std::string& label, GuardReset kind, const GuardPoint& point, uint64_t seed,
+                              int* state_met, std::string* why) {
+    GuardWorld world(label, seed, guard_clocking(seed));
+    Bench& bench = world.bench;
+    auto fail = [&](const std::string& what) {
+        *why = bench.failed() ? bench.error() : what;
+        return PointResult::kFail;
+    };
+    Image image;
+    if (!make_image(image)) return fail("cannot read the GCD listing or its input pairs");
+    if (!bench.start()) return fail("");
+    world.armed = true;
+    for (const auto& entry : image.words) world.dut->mem().write_word((entry.first >> 2) & 2047, entry.second);
+    world.dut->set_core(new tb::GcdCore(image.listing.entry));
+    world.dut->mem().ram_timing.latency = point.mem_latency;
+    if (!bench.run_clk(200)) return fail("");
+    const uint32_t word_a = kFreeWord + 5, word_b = kFreeWord + 11;
+    const uint32_t data_a = 0xA0000000u | uint32_t(point.state << 16) | uint32_t(point.offset << 8) | uint32_t(point.delay);
+    const uint32_t data_b = data_a ^ 0x0F0F0F0Fu;
+    int launches = 0, stage = point.prior_rst ? 0 : 1, count = 0;
+    bool level_was = bench.model.req_level(), fired = false, caught = false;
+    uint64_t release_at = 0;
+    *state_met = -1;
+    bench.on_clk = [&]() {
+        if (!bench.rst_applied() && world.dut->fault() && world.armed) bench.fail("the guard reported a fault");
+        if (bench.model.req_level() && !level_was) ++launches;
+        level_was = bench.model.req_level();
+        if (release_at != 0 && bench.clk_cycles >= release_at) {
+            // After the rst edge: the ack fell at it; the tck side keeps what it caught.
+            if (fired && kind == GuardReset::kRst) {
+                caught = bench.model.ack_sync_first() || bench.model.ack_sync() ||
+                         bench.model.access_state() == kAccDone;
+            }
+            if (bench.rst) bench.rst = false;
+            if (!bench.trst_n()) bench.set_trst_n(true);
+            release_at = 0;
+        }
+        if (launches != 1 || fired || release_at != 0) return;
+        const int state = bench.model.master_state();
+        if (stage == 0) {
+            if (state == kWaitResp) {
+                bench.rst = true;
+                release_at = bench.clk_cycles + 1;
+                stage = 1;
+            }
+            return;
+        }
+        if (kind == GuardReset::kTlr) return;
+        if (state != point.state || (state == kIdle && !bench.model.req_level())) return;
+        if (count++ != point.offset) return;
+        fired = true;
+        *state_met = state;
+        if (kind == GuardReset::kRst) {
+            bench.rst = true;
+            release_at = bench.clk_cycles + 1;
+        } else {
+            bench.set_trst_n(false);
+            release_at = bench.clk_cycles + 6;
+        }
+    };
+    bool tlr_seen = false;
+    bench.on_tck_fall = [&]() {
+        if (kind != GuardReset::kTlr || tlr_seen || launches != 1) return;
+        if (bench.model.tap_state() == kTestLogicReset) {
+            tlr_seen = true;
+            fired = true;
+            *state_met = bench.model.master_state();
+        }
+    };
+    Host& host = world.host();
+    host.ir_scan(kInsnStatus);
+    host.dr_scan(1u << kStatTapReset, kLenStatus);
+    host.ir_scan(kInsnAccess);
+    host.dr_scan(access_value(kOpWrite, 0xF, word_a, data_a), kLenAccess);
+    if (kind == GuardReset::kTlr) {
+        host.idle(point.delay);
+        host.reset_tap(5);
+    } else if (point.running) {
+        host.idle(40);
+    }
+    if (!bench.run_host()) return fail("");
+    for (int cycle = 0; cycle < 600 && !(fired && release_at == 0); ++cycle) {
+        if (!bench.run_clk(1)) return fail("");
+    }
+    if (!fired) return PointResult::kNotReached;
+    if (!bench.run_clk(10)) return fail("");
+    const bool tap_reset = kind != GuardReset::kRst;
+    if (tap_reset) host.state = kTestLogicReset;
+    host.reset_tap(tap_reset ? 5 : 0);
+    host.idle(40);
+    host.ir_scan(kInsnStatus);
+    const int st = host.dr_scan(0, kLenStatus);
+    host.ir_scan(kInsnAccess);
+    const int poll_a = host.dr_scan(access_value(kOpWrite, 0xF, word_b, data_b), kLenAccess);
+    host.idle(40);
+    const int poll_b = host.dr_scan(access_value(kOpNone, 0, 0, 0), kLenAccess);
+    if (!bench.run_host()) return fail("");
+    const int state = *state_met;
+    // The reset table.
+    const Captured got_a = decode_access(host.result(poll_a));
+    const StatusBits stat = decode_status(uint32_t(host.result(st)));
+    auto count_of = [](const std::vector<MemTransfer>& log, uint32_t addr, uint32_t data) {
+        return size_t(std::count_if(log.begin(), log.end(), [&](const MemTransfer& x) {
+            return x.addr == addr && x.wdata == data && x.we == 0xF;
+        }));
+    };
+    const auto& accepts = world.dut->accepts;
+    const size_t accepts_a = count_of(accepts, word_a, data_a), accepts_b = count_of(accepts, word_b, data_b);
+    const size_t writes_a = count_of(world.dut->transfers, word_a, data_a);
+    const size_t writes_b = count_of(world.dut->transfers, word_b, data_b);
+    char text[320];
+    std::snprintf(text, sizeof text,
+                  "reset in %s: A accepted %zu, written %zu; B accepted %zu, written %zu; %zu bring-up accepts in all; "
+                  "A answered state %u data 0x%08x; STATUS tap_reset %d lost %d",
+                  guard_master_name(state), accepts_a, writes_a, accepts_b, writes_b, accepts.size(), got_a.state,
+                  got_a.data, stat.tap_reset, stat.lost);
+    bool right = accepts_a <= 1 && writes_a <= accepts_a && accepts_b == 1 && writes_b == 1 &&
+                 accepts.size() == accepts_a + accepts_b;
+    const bool seen = point.prior_rst || state == kIssue || state == kWaitResp || state == kAck;
+    // rst withdraws an un-granted request; a TAP reset lets a master that saw it finish it.
+    const bool none = !point.prior_rst && kind == GuardReset::kRst && (state == kIssue || state == kIdle);
+    if (none) right = right && accepts_a == 0;
+    if (seen && !none) right = right && accepts_a == 1;
+    // An rst after the guard accepted A resets the guard too, which may drop A before
+    // its memory cycle; with no rst after the accept, an accepted A is written.
+    if (!point.prior_rst && kind != GuardReset::kRst) right = right && writes_a == accepts_a;
+    if (tap_reset) {
+        right = right && stat.tap_reset && got_a.state == kAccNone;
+    } else {
+        const bool done = got_a.state == kAccDone && got_a.data == 0;
+        const bool lost = got_a.state == kAccLost && got_a.data == 0;
+        right = right && (lost || (done && state == kAck && caught)) && !stat.tap_reset;
+    }
+    const Captured got_b = decode_access(host.result(poll_b));
+    right = right && got_b.state == kAccDone && got_b.resp == kRespOkay && got_b.addr == word_b;
+    if (!right) return fail(text);
+    return PointResult::kPass;
+}
+
+bool test_guard_reset_sweep(const std::string& name, GuardReset kind) {
+    std::vector<GuardPoint> points;
+    const std::vector<int> states = {kFlush, kResync, kIdle, kIssue, kWaitResp, kAck, kLost};
+    if (kind == GuardReset::kTlr) {
+        // A slow RAM (grant after 20 cycles) stretches WAIT_RESP past the first TCKs.
+        for (const uint32_t latency : {0u, 20u}) {
+            for (const bool prior : {false, true}) {
+                for (int delay = 0; delay < (prior ? 30 : 16); ++delay) {
+                    GuardPoint point;
+                    point.delay = delay;
+                    point.prior_rst = prior;
+                    point.mem_latency = latency;
+                    points.push_back(point);
+                }
+            }
+        }
+    } else {
+        for (int state : states) {
+            const bool prior = state == kFlush || state == kResync || state == kLost;
+            // Every cycle of the short states; ACK and LOST last while TCK is stopped.
+            const int offsets = state == kFlush ? kFlushCycles : state == kResync ? 1 : 12;
+            for (int offset = 0; offset < offsets; ++offset) {
+                for (const bool running : {false, true}) {
+                    GuardPoint point;
+                    point.state = state;
+                    point.offset = offset;
+                    point.prior_rst = prior;
+                    point.running = running;
+                    points.push_back(point);
+                }
+            }
+        }
+    }
+    std::vector<int> met(kLost + 1, 0);
+    int passed = 0, not_reached = 0;
+    std::vector<std::string> failures;
+    for (size_t i = 0; i < points.size(); ++i) {
+        const GuardPoint& point = points[i];
+        char label[160];
+        std::snprintf(label, sizeof label, "%s: %s+%d delay %d%s, TCK %s, RAM latency %u", name.c_str(),
+                      kind == GuardReset::kTlr ? "launch" : guard_master_name(point.state), point.offset, point.delay,
+                      point.prior_rst ? " after a first rst" : "", point.running ? "running" : "stopped",
+                      point.mem_latency);
+        int state = -1;
+        std::string why;
+        const PointResult result = guard_reset_point(label, kind, point, 89 + i, &state, &why);
+        if (result == PointResult::kNotReached) {
+            ++not_reached;
+            continue;
+        }
+        if (state >= 0) ++met[state];
+        if (result == PointResult::kPass) {
+            ++passed;
+        } else {
+            failures.push_back(std::string(label) + ": " + why);
+        }
+    }
+    std::printf("%s: %d points run, %d passed, %d failed, %d not reached\n", name.c_str(),
+                passed + int(failures.size()), passed, int(failures.size()), not_reached);
+    for (int state : states) std::printf("  %-9s met by %d points\n", guard_master_name(state), met[state]);
+    for (size_t i = 0; i < failures.size() && i < 30; ++i) std::printf("  %s\n", failures[i].c_str());
+    bool all_met = true;
+    for (int state : states) {
+        // Test-Logic-Reset falls at least three TCKs (12 clk cycles) after the launch, when
+        // the guard has long granted (ISSUE lasts one cycle, IDLE with the request waiting
+        // at most four), and RESYNC is one clk cycle on the TCK grid: TRST* meets them.
+        if (kind == GuardReset::kTlr && (state == kResync || state == kIssue)) continue;
+        if (met[state] == 0) {
+            std::printf("%s: FAIL, no point met the master in %s\n", name.c_str(), guard_master_name(state));
+            all_met = false;
+        }
+    }
+    return failures.empty() && all_met;
+}
+
 struct Registrations {
     Registrations() {
         registry()["guard_load_gcd"] = test_guard_load_gcd;
         registry()["guard_load_under_load"] = test_guard_load_under_load;
         registry()["guard_stream_rate"] = test_guard_stream_rate;
+        registry()["guard_gcd_core_reset"] = test_guard_gcd_core_reset;
+        registry()["guard_rst_sweep"] = [] { return test_guard_reset_sweep("guard_rst_sweep", GuardReset::kRst); };
+        registry()["guard_trst_sweep"] = [] { return test_guard_reset_sweep("guard_trst_sweep", GuardReset::kTrst); };
+        registry()["guard_tlr_sweep"] = [] { return test_guard_reset_sweep("guard_tlr_sweep", GuardReset::kTlr); };
     }
 };
 Registrations g_registrations;
