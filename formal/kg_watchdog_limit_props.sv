@@ -75,12 +75,12 @@ module kg_watchdog_limit_props #(
       limit_value : assert (limit == limit_reg);
       limit_count : assert (wait_count == {{(9 - COUNT_W) {1'b0}}, ungranted_reg});
       // The abort decision compares the count reached so far with the limit in force.
-      limit_abort_at_limit : assert (abort_now == ({{(9 - COUNT_W) {1'b0}}, ungranted_reg} >=
-          limit_reg));
+      limit_abort_at_limit :
+      assert (abort_now == ({{(9 - COUNT_W) {1'b0}}, ungranted_reg} >= limit_reg));
       // A limit held through the wait: the abort exactly at the programmed count.
       if (!changed_in_wait_reg) begin
-        limit_abort_exact : assert (abort_now == ({{(9 - COUNT_W) {1'b0}}, ungranted_reg} ==
-            limit_reg));
+        limit_abort_exact :
+        assert (abort_now == ({{(9 - COUNT_W) {1'b0}}, ungranted_reg} == limit_reg));
       end
       limit_in_range : assert ((limit >= 9'd2) & (limit <= TIMEOUT[8:0]));
     end

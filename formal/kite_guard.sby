@@ -8,7 +8,8 @@
 # same parameters. Each prove task keeps the assertions of its own group (label
 # prefix); the cover tasks show the proved conditions are reachable. Release 1.1: window
 # and window_small prove the write-protect window rule; the abort group states the run-time
-# limit; watch and watch_small prove on two copies of the guard that the watch registers
+# limit (from the register access; abort_port_small, at TIMEOUT = 4, from the bring-up port's
+# own writes); watch and watch_small prove on two copies of the guard that the watch registers
 # never change the memory port; cover_1_1 (TIMEOUT = 4, so that a limit below it exists)
 # reaches the release 1.1 conditions and watch_cover two copies that hit differently.
 [tasks]
@@ -27,6 +28,7 @@ stable_small: small prove stable_group
 hold_small: small prove hold_group
 cover_small: small cover
 cover_bringup: full_bringup cover
+abort_port_small: small11_port prove abort_group
 window: full prove window_group
 window_small: small prove window_group
 watch: pair prove
@@ -53,6 +55,7 @@ shipping: read_slang -I rtl -f rtl/kite_guard.f formal/kite_guard_props.sv --top
 full_bringup: read_slang -I rtl -f rtl/kite_guard.f formal/kite_guard_props.sv --top kite_guard_props -G BRINGUP_ENV=1
 small: read_slang -I rtl -f rtl/kite_guard.f formal/kite_guard_props.sv --top kite_guard_props -G ADDR_W=12 -G RAM_BYTES_LOG2=4 -G TIMEOUT=2 -G TRACE_DEPTH=2 -G PROTECT_TOP=4
 small11: read_slang -I rtl -f rtl/kite_guard.f formal/kite_guard_props.sv --top kite_guard_props -G ADDR_W=12 -G RAM_BYTES_LOG2=4 -G TIMEOUT=4 -G TRACE_DEPTH=2 -G PROTECT_TOP=4
+small11_port: read_slang -I rtl -f rtl/kite_guard.f formal/kite_guard_props.sv --top kite_guard_props -G ADDR_W=12 -G RAM_BYTES_LOG2=4 -G TIMEOUT=4 -G TRACE_DEPTH=2 -G PROTECT_TOP=4 -G LIMIT_FROM_PORT=1
 pair: read_slang -I rtl -f rtl/kite_guard.f formal/kg_watch_pair_props.sv --top kg_watch_pair_props
 pair_small: read_slang -I rtl -f rtl/kite_guard.f formal/kg_watch_pair_props.sv --top kg_watch_pair_props -G ADDR_W=12 -G RAM_BYTES_LOG2=4 -G TIMEOUT=2 -G TRACE_DEPTH=2 -G PROTECT_TOP=4
 prep -auto-top

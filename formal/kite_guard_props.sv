@@ -8,7 +8,8 @@ module kite_guard_props #(
     parameter integer TIMEOUT = 256,
     parameter integer TRACE_DEPTH = 32,
     parameter integer PROTECT_TOP = 64,
-    parameter integer BRINGUP_ENV = 0
+    parameter integer BRINGUP_ENV = 0,
+    parameter integer LIMIT_FROM_PORT = 0
 ) (
     input wire clk,
     input wire rst,
@@ -120,7 +121,11 @@ module kite_guard_props #(
   reg [ADDR_W-1:0] dbg_addr_reg;
   reg [3:0] dbg_we_reg;
   reg dbg_start_armed_reg;
-  // Run-time timeout limit from the bring-up port's register writes: a TIMEOUT_LIMIT write
+  // Run-time timeout limit from the register writes: with LIMIT_FROM_PORT from the bring-up
+  // port itself (a full-word TIMEOUT_LIMIT write accepted in one cycle takes effect at the edge
+  // ending the next, its slot cycle), otherwise from the register access of the cycle
+  // (kg_dbg_port's reg_valid, reg_write, reg_offset, reg_wdata), whose timing the bring-up
+  // port's proofs and tests cover; the port form is the harder one for the solver.
   // accepted in one cycle takes effect at the edge ending the next (its slot cycle).
   reg limit_write_pending_reg;
   reg [31:0] limit_write_data_reg;
@@ -183,6 +188,8 @@ module kite_guard_props #(
   wire dbg_first_req;
   wire idle_now;
   wire dbg_limit_write;
+  wire limit_write_now;
+  wire [31:0] limit_write_value;
   wire limit_write_legal;
   wire core_window_now;
   wire core_window_first;
@@ -258,19 +265,29 @@ module kite_guard_props #(
     end
   endfunction
 
-  assign core_window_now = window_hit(s_core_addr_next, s_core_we_next, u_dut.u_regs.win_enable,
-                                      u_dut.u_regs.win_base, u_dut.u_regs.win_limit);
+  assign core_window_now = window_hit(
+      s_core_addr_next,
+      s_core_we_next,
+      u_dut.u_regs.win_enable,
+      u_dut.u_regs.win_base,
+      u_dut.u_regs.win_limit
+  );
   assign core_window_first = core_first ? core_window_now : core_start_window_reg;
-  assign dbg_window_now = window_hit(s_dbg_addr, s_dbg_we, u_dut.u_regs.win_enable,
-                                     u_dut.u_regs.win_base, u_dut.u_regs.win_limit);
-  assign port_window_now = window_hit(m_mem_addr, m_mem_we, u_dut.u_regs.win_enable,
-                                      u_dut.u_regs.win_base, u_dut.u_regs.win_limit);
+  assign dbg_window_now = window_hit(
+      s_dbg_addr, s_dbg_we, u_dut.u_regs.win_enable, u_dut.u_regs.win_base, u_dut.u_regs.win_limit
+  );
+  assign port_window_now = window_hit(
+      m_mem_addr, m_mem_we, u_dut.u_regs.win_enable, u_dut.u_regs.win_base, u_dut.u_regs.win_limit
+  );
   // A full-word register-window write of TIMEOUT_LIMIT (upper address bits zero) accepted now.
   assign dbg_limit_write = dbg_accept & (s_dbg_addr[ADDR_W-1:ADDR_W-3] == KG_WINDOW_REGS) &
       ~(|s_dbg_addr[ADDR_W-4:8]) & (s_dbg_addr[7:0] == KG_REG_TIMEOUT_LIMIT) &
       (s_dbg_we == 4'b1111);
-  assign limit_write_legal = limit_write_pending_reg & (limit_write_data_reg >= 32'd2) &
-      (limit_write_data_reg <= TIMEOUT);
+  assign limit_write_now = (LIMIT_FROM_PORT != 0) ? limit_write_pending_reg :
+      (u_dut.reg_valid & u_dut.reg_write & (u_dut.reg_offset == KG_REG_TIMEOUT_LIMIT));
+  assign limit_write_value = (LIMIT_FROM_PORT != 0) ? limit_write_data_reg : u_dut.reg_wdata;
+  assign limit_write_legal = limit_write_now & (limit_write_value >= 32'd2) &
+      (limit_write_value <= TIMEOUT);
 
   always @(posedge clk) begin
     rst_prev_reg <= rst;
@@ -337,9 +354,9 @@ module kite_guard_props #(
       if (!port_ungranted) wait_reg <= {WAIT_W{1'b0}};
       else if (wait_reg != WAIT_PAST) wait_reg <= wait_reg + 1'b1;
       limit_write_pending_reg <= dbg_limit_write;
-      if (limit_write_legal) limit_reg <= limit_write_data_reg[WAIT_W-1:0];
+      if (limit_write_legal) limit_reg <= limit_write_value[WAIT_W-1:0];
       limit_changed_in_wait_reg <= port_ungranted & (limit_changed_in_wait_reg |
-          (limit_write_legal & (limit_write_data_reg[WAIT_W-1:0] != limit_reg)));
+          (limit_write_legal & (limit_write_value[WAIT_W-1:0] != limit_reg)));
       if (s_core_req | s_dbg_req) quiet_reg <= 1'b0;
       host_waiting_reg <= s_dbg_req & ~s_dbg_grant;
       dbg_outstanding_reg <= dbg_outstanding_reg + {1'b0, dbg_accept} - {1'b0, s_dbg_rvalid};

@@ -1,6 +1,9 @@
 // Unit test of kg_regs (register window and fault logger): directed and random accesses and
-// fault events on fixed seeds, every output compared each cycle with a model written from
-// the specification ("Trace, fault logger and registers", "Unit interfaces", "Reset and idle").
+// fault events on fixed seeds, release 1.1's registers included (windows with their lock,
+// watchpoints, WATCH_STATUS, trace configuration, timeout limit and counter strobes, the
+// WATCH event fev_w first in record order), every output compared each cycle with a model
+// written from the specification ("Trace, fault logger and registers", "Unit interfaces",
+// "Reset and idle").
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -28,6 +31,15 @@ struct Params {
   uint32_t timeout = 256;
   uint32_t trace_depth = 32;
   uint32_t protect_top = 0;
+
+  uint32_t bound_w() const { return ram_bytes_log2 - 1; }
+  uint32_t bound_mask() const { return (1u << bound_w()) - 1u; }
+  uint32_t addr_mask() const { return addr_w >= 32 ? 0xFFFFFFFFu : (1u << addr_w) - 1u; }
+  uint32_t index_w() const {
+    uint32_t width = 0;
+    while ((1u << width) < trace_depth) ++width;
+    return width;
+  }
 };
 
 struct FaultEvent {
@@ -51,7 +63,12 @@ struct RegInputs {
   uint32_t reg_offset = 0;
   uint32_t reg_wdata = 0;
   FaultEvent fev_a;
+  FaultEvent fev_w;
   FaultEvent fev_b;
+  uint32_t watch_hit = 0;
+  bool trace_triggered = false;
+  uint32_t timeout_limit = 0;
+  uint32_t event_count[kCounterCount] = {};
   bool rec_valid = false;
   uint32_t rec_wait = 0;
   bool protect_armed = false;
@@ -74,7 +91,7 @@ class RegsModel {
   explicit RegsModel(const Params& params) : params_(params) {}
 
   bool mapped(uint32_t offset) const {
-    if (offset <= kRegCycle) return true;
+    if (offset <= kRegLastMapped) return true;
     return offset >= kRegTraceBase && (offset - kRegTraceBase) / kRegTraceStride < params_.trace_depth;
   }
   bool trace_offset(uint32_t offset) const { return offset >= kRegTraceBase && mapped(offset); }
@@ -107,10 +124,30 @@ class RegsModel {
       case kRegFaultMask:
         return mask_;
       case kRegTraceCtrl:
-        return (in.trace_frozen ? 1u : 0u) | (in.trace_count << kTraceCtrlCountLsb);
+        return (in.trace_frozen ? 1u : 0u) | (in.trace_triggered ? 1u << kTraceCtrlTriggeredBit : 0u) |
+               (in.trace_count << kTraceCtrlCountLsb);
       case kRegCycle:
         return in.cycle_count;
+      case kRegConfig2:
+        return kConfig2Value;
+      case kRegTimeoutLimit:
+        return in.timeout_limit & 0x1FFu;
+      case kRegTraceCfg:
+        return trace_cfg_;
+      case kRegWatchStatus:
+        return watch_status_;
       default:
+        if (in.reg_offset >= kRegWin0Ctrl && in.reg_offset < kRegWatch0Ctrl) {
+          const uint32_t rel = in.reg_offset - kRegWin0Ctrl;
+          return win_[rel / kRegWinStride][rel % kRegWinStride];
+        }
+        if (in.reg_offset >= kRegWatch0Ctrl && in.reg_offset < kRegWatchStatus) {
+          const uint32_t rel = in.reg_offset - kRegWatch0Ctrl;
+          return watch_[rel / kRegWatchStride][rel % kRegWatchStride];
+        }
+        if (in.reg_offset >= kRegCnt0 && in.reg_offset <= kRegLastMapped) {
+          return in.event_count[in.reg_offset - kRegCnt0];
+        }
         return trace.read(trace_index(in.reg_offset), trace_word(in.reg_offset), in.trace_count);
     }
   }
@@ -120,6 +157,27 @@ class RegsModel {
   uint32_t fault_mask() const { return mask_; }
   bool rearm(const RegInputs& in) const { return control_write(in) && (in.reg_wdata & kTraceCtrlRearm); }
   bool freeze(const RegInputs& in) const { return control_write(in) && (in.reg_wdata & kTraceCtrlFreeze); }
+  bool timeout_wr(const RegInputs& in) const { return write_to(in, kRegTimeoutLimit); }
+  uint32_t event_clear(const RegInputs& in) const {
+    uint32_t clear = 0;
+    for (int k = 0; k < kCounterCount; ++k) {
+      if (write_to(in, kRegCnt0 + k)) clear |= 1u << k;
+    }
+    return clear;
+  }
+  uint32_t trace_filter() const { return trace_cfg_ & 7u; }
+  uint32_t trace_post() const { return (trace_cfg_ >> kTraceCfgPostLsb) & ((1u << params_.index_w()) - 1u); }
+  uint32_t win_enable() const {
+    return (win_[0][0] & kWinCtrlEnable) | ((win_[1][0] & kWinCtrlEnable) << 1);
+  }
+  uint64_t win_bus(int field) const {
+    const uint32_t values[2] = {win_[0][field], win_[1][field]};
+    return Windows::pack(values, static_cast<int>(params_.bound_w()));
+  }
+  uint32_t watch_ctrl() const { return watch_[0][0] | (watch_[1][0] << 5); }
+  uint64_t watch_bus(int field, uint32_t width) const {
+    return uint64_t{watch_[0][field]} | (uint64_t{watch_[1][field]} << width);
+  }
 
   // Returns the number of reported events at this edge.
   int step(const RegInputs& in) {
@@ -130,6 +188,10 @@ class RegsModel {
       count_ = 0;
       max_wait_ = 0;
       mask_ = kFaultMaskReset;
+      trace_cfg_ = 0;
+      watch_status_ = 0;
+      for (auto& window : win_) window[0] = window[1] = window[2] = 0;
+      for (auto& point : watch_) point[0] = point[1] = point[2] = point[3] = point[4] = 0;
       return 0;
     }
     const uint32_t mask_before = mask_;
@@ -148,12 +210,21 @@ class RegsModel {
         case kRegFaultMask:
           mask_ = in.reg_wdata & kFaultMaskBits;
           break;
+        case kRegTraceCfg:
+          trace_cfg_ = in.reg_wdata & (7u | (((1u << params_.index_w()) - 1u) << kTraceCfgPostLsb));
+          break;
+        case kRegWatchStatus:
+          watch_status_ &= ~(in.reg_wdata & 3u);
+          break;
         default:
+          write_window_or_watch(in.reg_offset, in.reg_wdata);
           break;
       }
     }
+    // WATCH_STATUS sets on every hit, whatever the mask; a hit wins over a clear.
+    watch_status_ |= in.watch_hit & 3u;
     int reported = 0;
-    for (const FaultEvent* event : {&in.fev_a, &in.fev_b}) {
+    for (const FaultEvent* event : {&in.fev_w, &in.fev_a, &in.fev_b}) {
       if (!event->valid || !((mask_before >> event->code) & 1)) continue;
       ++reported;
       if (!fault_) {
@@ -177,6 +248,29 @@ class RegsModel {
   bool control_write(const RegInputs& in) const {
     return in.reg_valid && in.reg_write && in.reg_offset == kRegTraceCtrl;
   }
+  bool write_to(const RegInputs& in, uint32_t offset) const {
+    return in.reg_valid && in.reg_write && in.reg_offset == offset;
+  }
+
+  // Window registers (read-only once their window's lock is set; the locking write itself is
+  // performed in full) and watch registers, each at its field width.
+  void write_window_or_watch(uint32_t offset, uint32_t wdata) {
+    if (offset >= kRegWin0Ctrl && offset < kRegWatch0Ctrl) {
+      const uint32_t rel = offset - kRegWin0Ctrl;
+      auto& window = win_[rel / kRegWinStride];
+      if (window[0] & kWinCtrlLock) return;
+      const uint32_t field = rel % kRegWinStride;
+      window[field] = field == 0 ? (wdata & (kWinCtrlEnable | kWinCtrlLock)) : (wdata & params_.bound_mask());
+      return;
+    }
+    if (offset >= kRegWatch0Ctrl && offset < kRegWatchStatus) {
+      const uint32_t rel = offset - kRegWatch0Ctrl;
+      const uint32_t field = rel % kRegWatchStride;
+      const uint32_t masks[5] = {kWatchCtrlBits, params_.addr_mask(), params_.addr_mask(), 0xFFFFFFFFu,
+                                 0xFFFFFFFFu};
+      watch_[rel / kRegWatchStride][field] = wdata & masks[field];
+    }
+  }
 
   Params params_;
   bool fault_ = false;
@@ -189,6 +283,10 @@ class RegsModel {
   uint32_t count_ = 0;
   uint32_t max_wait_ = 0;
   uint32_t mask_ = kFaultMaskReset;
+  uint32_t trace_cfg_ = 0;
+  uint32_t watch_status_ = 0;
+  uint32_t win_[2][3] = {};    // CTRL, BASE, LIMIT
+  uint32_t watch_[2][5] = {};  // CTRL, ADDR, AMASK, DATA, DMASK
 };
 
 struct Coverage {
@@ -201,6 +299,9 @@ struct Coverage {
   long set_over_clear = 0;
   long saturated = 0;
   long resets_in_operation = 0;
+  long locked_writes = 0;
+  long three_events = 0;
+  long watch_set_over_clear = 0;
 };
 
 class Bench {
@@ -227,6 +328,9 @@ class Bench {
     in.cycle_count = cycle_count_;
     in.trace_frozen = trace_frozen_;
     in.trace_count = trace_count_;
+    in.trace_triggered = trace_triggered_;
+    in.timeout_limit = timeout_limit_;
+    for (int k = 0; k < kCounterCount; ++k) in.event_count[k] = event_count_[k];
     // Idle access fields carry junk: only reg_valid makes an access.
     in.reg_write = chance(50);
     in.reg_offset = random() & 0xFF;
@@ -289,6 +393,95 @@ class Bench {
 
   void read_fault_record() {
     for (uint32_t offset = kRegFaultStatus; offset <= kRegMaxWait; ++offset) access(false, offset, 0);
+  }
+
+  FaultEvent watch_event() {
+    FaultEvent fault_event = event(kFaultWatch);
+    return fault_event;
+  }
+
+  // Release 1.1 registers: read-back at field width, window lock, WATCH_STATUS, WATCH events
+  // in record order, strobes and pass-through read-only values.
+  void directed_1_1() {
+    for (uint32_t value : {0xFFFFFFFFu, 0x12345678u, 0x0u}) {
+      timeout_limit_ = value & 0x1FFu;
+      trace_triggered_ = (value & 1u) != 0;
+      for (int k = 0; k < kCounterCount; ++k) event_count_[k] = value ^ (0x01010101u * k);
+      for (uint32_t offset = kRegConfig2; offset <= kRegLastMapped; ++offset) {
+        if (offset >= kRegWin0Ctrl && offset < kRegWatch0Ctrl) continue;
+        access(true, offset, value ^ offset);
+        access(false, offset, 0);
+      }
+    }
+    // Windows: written, read back, then locked; the locking write is performed in full; later
+    // writes are ignored until reset.
+    for (uint32_t window = 0; window < 2; ++window) {
+      const uint32_t base_offset = kRegWin0Ctrl + window * kRegWinStride;
+      access(true, base_offset + 1, 0xFFFFFFF3u);
+      access(true, base_offset + 2, 0x7u + window);
+      access(true, base_offset, kWinCtrlEnable);
+      for (uint32_t field = 0; field < 3; ++field) access(false, base_offset + field, 0);
+      access(true, base_offset, kWinCtrlEnable | kWinCtrlLock | 0xFCu);
+      access(true, base_offset, 0);
+      access(true, base_offset + 1, 0x1u);
+      access(true, base_offset + 2, 0x2u);
+      for (uint32_t field = 0; field < 3; ++field) access(false, base_offset + field, 0);
+    }
+    RegInputs reset_in = base();
+    reset_in.rst = true;
+    cycle(reset_in);
+    access(true, kRegWin0Ctrl, kWinCtrlLock);
+    access(true, kRegWin0Ctrl + 1, 0x3u);
+    access(false, kRegWin0Ctrl + 1, 0);
+    // WATCH_STATUS: set by hits whatever the mask, cleared by one, a hit wins over a clear.
+    {
+      RegInputs in = base();
+      in.watch_hit = 3;
+      cycle(in);
+      access(false, kRegWatchStatus, 0);
+      access(true, kRegWatchStatus, 1);
+      access(false, kRegWatchStatus, 0);
+      in = base();
+      in.reg_valid = true;
+      in.reg_write = true;
+      in.reg_offset = kRegWatchStatus;
+      in.reg_wdata = 3;
+      in.watch_hit = 2;
+      cycle(in);
+      access(false, kRegWatchStatus, 0);
+    }
+    // WATCH events: masked at reset; reported once bit 6 is set; fev_w first in record order,
+    // all three in one cycle counted.
+    access(true, kRegFaultStatus, 0xFFFFFFFFu);
+    access(true, kRegFaultCount, 0);
+    access(true, kRegFaultMask, kFaultMaskReset);
+    {
+      RegInputs in = base();
+      in.fev_w = watch_event();
+      cycle(in);
+      read_fault_record();
+    }
+    access(true, kRegFaultMask, kFaultMaskBits);
+    {
+      RegInputs in = base();
+      in.fev_w = watch_event();
+      in.fev_a = event(2);
+      in.fev_b = event(4);
+      cycle(in);
+      read_fault_record();
+      access(true, kRegFaultStatus, 0xFFFFFFFFu);
+      in = base();
+      in.fev_a = event(3);
+      cycle(in);
+      in = base();
+      in.fev_w = watch_event();
+      cycle(in);
+      read_fault_record();
+    }
+    access(true, kRegFaultMask, kFaultMaskReset);
+    // Strobes: TIMEOUT_LIMIT writes of any value, counter clears.
+    for (uint32_t value : {0u, 2u, 256u, 511u, 0x80000002u}) access(true, kRegTimeoutLimit, value);
+    for (int k = 0; k < kCounterCount; ++k) access(true, kRegCnt0 + k, 0xFFFFFFFFu);
   }
 
   void directed() {
@@ -407,6 +600,7 @@ class Bench {
     read_fault_record();
     access(true, kRegFaultCount, 0x12345678);
     read_fault_record();
+    directed_1_1();
     // Reset in the middle of operation, with writes and events in the reset cycle.
     events(event(kFaultProtocol), event(2));
     reset_in.fev_b = event(3);
@@ -423,14 +617,21 @@ class Bench {
       if (chance(5)) trace_count_ = random() % (params_.trace_depth + 1);
       if (chance(1)) refill_trace();
       if (chance(1)) cycle_count_ = random();
+      if (chance(3)) trace_triggered_ = !trace_triggered_;
+      if (chance(5)) timeout_limit_ = random() & 0x1FFu;
+      if (chance(5)) event_count_[random() % kCounterCount] = random();
       RegInputs in = base();
+      if (chance(5)) in.watch_hit = 1 + random() % 3;
       in.reg_valid = chance(40);
       if (in.reg_valid) {
         const uint32_t pick = random() % 100;
         if (pick < 55) {
           in.reg_offset = kRegFaultStatus + random() % (kRegTraceCtrl - kRegFaultStatus + 1);
-        } else if (pick < 70) {
+        } else if (pick < 62) {
           in.reg_offset = random() % (kRegCycle + 1);
+        } else if (pick < 75) {
+          in.reg_offset = kRegConfig2 + random() % (kRegLastMapped - kRegConfig2 + 1);
+          if (in.reg_write && chance(20)) in.reg_wdata &= ~kWinCtrlLock;
         } else if (pick < 90) {
           in.reg_offset = kRegTraceBase + random() % 0x80;
         } else {
@@ -446,6 +647,7 @@ class Bench {
       const bool mask_write = in.reg_valid && in.reg_write && in.reg_offset == kRegFaultMask;
       if (!mask_write) {
         if (chance(12)) in.fev_a = event(1 + random() % kFaultTimeout);
+        if (chance(6)) in.fev_w = watch_event();
         if (chance(8)) in.fev_b = event(1 + random() % kFaultTimeout);
       }
       in.rec_valid = chance(40);
@@ -464,7 +666,10 @@ class Bench {
                 coverage_.mapped_reads, coverage_.decode_errors, coverage_.writes, coverage_.read_only_writes,
                 coverage_.trace_reads, coverage_.two_events, coverage_.set_over_clear, coverage_.saturated,
                 coverage_.resets_in_operation);
-    const long required[] = {coverage_.mapped_reads,   coverage_.decode_errors,  coverage_.writes,
+    std::printf("  locked window writes %ld, three reported events %ld, WATCH_STATUS hit over clear %ld\n",
+                coverage_.locked_writes, coverage_.three_events, coverage_.watch_set_over_clear);
+    const long required[] = {coverage_.locked_writes, coverage_.three_events, coverage_.watch_set_over_clear,
+                             coverage_.mapped_reads,   coverage_.decode_errors,  coverage_.writes,
                              coverage_.read_only_writes, coverage_.trace_reads,  coverage_.two_events,
                              coverage_.set_over_clear, coverage_.saturated,      coverage_.resets_in_operation};
     Verdict verdict;
@@ -482,6 +687,11 @@ class Bench {
     top_->reg_wdata = in.reg_wdata;
     top_->fev_a = in.fev_a.valid ? in.fev_a.pack() : (random() & 0xFFFF) << kFevAddrLsb;
     top_->fev_b = in.fev_b.valid ? in.fev_b.pack() : (random() & 0xFFFF) << kFevAddrLsb;
+    top_->fev_w = in.fev_w.valid ? in.fev_w.pack() : 0;
+    top_->watch_hit = in.watch_hit;
+    top_->trace_triggered = in.trace_triggered;
+    top_->timeout_limit = in.timeout_limit;
+    for (int k = 0; k < kCounterCount; ++k) top_->event_count[k] = in.event_count[k];
     top_->rec_valid = in.rec_valid;
     top_->rec_wait = in.rec_wait;
     top_->protect_armed = in.protect_armed;
@@ -505,6 +715,19 @@ class Bench {
     check("fault_mask", offset, model_.fault_mask(), top_->fault_mask);
     check("trace_rearm", offset, model_.rearm(in), top_->trace_rearm);
     check("trace_freeze", offset, model_.freeze(in), top_->trace_freeze);
+    check("timeout_wr", offset, model_.timeout_wr(in), top_->timeout_wr);
+    if (model_.timeout_wr(in)) check("timeout_wdata", offset, in.reg_wdata, top_->timeout_wdata);
+    check("event_clear", offset, model_.event_clear(in), top_->event_clear);
+    check("trace_filter", offset, model_.trace_filter(), top_->trace_filter);
+    check("trace_post", offset, model_.trace_post(), top_->trace_post);
+    check("win_enable", offset, model_.win_enable(), top_->win_enable);
+    check("win_base", offset, model_.win_bus(1), top_->win_base);
+    check("win_limit", offset, model_.win_bus(2), top_->win_limit);
+    check("watch_ctrl", offset, model_.watch_ctrl(), top_->watch_ctrl);
+    check("watch_addr", offset, model_.watch_bus(1, params_.addr_w), top_->watch_addr);
+    check("watch_amask", offset, model_.watch_bus(2, params_.addr_w), top_->watch_amask);
+    check("watch_data", offset, model_.watch_bus(3, 32), top_->watch_data);
+    check("watch_dmask", offset, model_.watch_bus(4, 32), top_->watch_dmask);
     if (!in.reg_valid) return;
     const bool mapped = model_.mapped(offset);
     check("reg_decode_err", offset, !mapped, top_->reg_decode_err);
@@ -530,13 +753,24 @@ class Bench {
       if (mapped && in.reg_write) {
         ++coverage_.writes;
         const bool writable = offset == kRegFaultStatus || offset == kRegFaultCount || offset == kRegMaxWait ||
-                              offset == kRegFaultMask || offset == kRegTraceCtrl;
+                              offset == kRegFaultMask || offset == kRegTraceCtrl || offset >= kRegTimeoutLimit;
         if (!writable) ++coverage_.read_only_writes;
+        if (offset >= kRegWin0Ctrl && offset < kRegWatch0Ctrl) {
+          const RegInputs probe = [&] {
+            RegInputs read = in;
+            read.reg_offset = kRegWin0Ctrl + ((offset - kRegWin0Ctrl) / kRegWinStride) * kRegWinStride;
+            return read;
+          }();
+          if (model_.read(probe, trace_) & kWinCtrlLock) ++coverage_.locked_writes;
+        }
+        if (offset == kRegWatchStatus && (in.reg_wdata & in.watch_hit & 3u) != 0) ++coverage_.watch_set_over_clear;
       }
     }
     const bool reported_a = in.fev_a.valid && ((model_.fault_mask() >> in.fev_a.code) & 1);
     const bool reported_b = in.fev_b.valid && ((model_.fault_mask() >> in.fev_b.code) & 1);
+    const bool reported_w = in.fev_w.valid && ((model_.fault_mask() >> in.fev_w.code) & 1);
     if (reported_a && reported_b) ++coverage_.two_events;
+    if (reported_a && reported_b && reported_w) ++coverage_.three_events;
     if ((reported_a || reported_b) && in.reg_valid && in.reg_write && offset == kRegFaultStatus &&
         (in.reg_wdata & kFaultStatusFault) && model_.fault())
       ++coverage_.set_over_clear;
@@ -556,6 +790,9 @@ class Bench {
   bool trace_frozen_ = false;
   uint32_t trace_count_ = 0;
   uint32_t cycle_count_ = 0;
+  bool trace_triggered_ = false;
+  uint32_t timeout_limit_ = 0;
+  uint32_t event_count_[kCounterCount] = {};
 };
 
 }  // namespace

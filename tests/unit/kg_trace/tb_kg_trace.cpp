@@ -148,18 +148,12 @@ class TraceModel {
  private:
   enum class State { kArmed, kPost, kFrozen };
 
-  // Every record of an unfrozen trace lands in the slot after the newest entry. A kept one
-  // becomes the newest entry (up to TRACE_DEPTH in mode 0, TRACE_DEPTH-1 otherwise, the
-  // oldest discarded); a dropped one is not counted but overwrites the oldest entry of a
-  // trace that holds TRACE_DEPTH.
+  // A kept record becomes the newest entry, the oldest discarded when the trace holds
+  // TRACE_DEPTH entries, in every filter mode; a dropped record leaves the trace as it is.
   void land(const TraceInputs& in, bool kept) {
-    const size_t cap = (in.filter & 3u) == kFilterAll ? depth_ : depth_ - 1;
-    if (kept) {
-      entries_.push_back(in.rec);
-      while (entries_.size() > cap) entries_.pop_front();
-    } else if (static_cast<int>(entries_.size()) == depth_) {
-      entries_.pop_front();
-    }
+    if (!kept) return;
+    if (full()) entries_.pop_front();
+    entries_.push_back(in.rec);
   }
 
   int depth_;
@@ -256,7 +250,7 @@ class Bench {
     record_with(make_record(0, 0x0, 0), true);
     record_with(make_record(0, 0x3, 1), true);
     record_with(make_record(0, 0x0, 1), true);
-    expect_state("filter writes", false, depth - 1 < 2 ? depth - 1 : 2);
+    expect_state("filter writes", false, std::min(depth, 2u));
     cycle(rearm, false);
     filter_ = kFilterFaults;
     mask_ = 0;
@@ -264,40 +258,43 @@ class Bench {
     record_with(make_record(0, 0xF, 0), true);
     record_with(make_record(kFaultTimeout, 0x0, 1), true);
     record_with(make_record(0, 0x0, 1), true);
-    expect_state("filter faults", false, depth - 1 < 2 ? depth - 1 : 2);
+    expect_state("filter faults", false, std::min(depth, 2u));
     cycle(rearm, false);
     for (uint32_t owner = 0; owner < 2; ++owner) {
       filter_ = kFilterOwner | (owner << kTraceCfgOwnerBit);
       record_with(make_record(0, 0xF, owner), true);
       record_with(make_record(0, 0xF, owner ^ 1u), true);
       record_with(make_record(0, 0x0, owner), true);
-      expect_state("filter owner", false, depth - 1 < 2 ? depth - 1 : 2);
+      expect_state("filter owner", false, std::min(depth, 2u));
       cycle(rearm, false);
     }
-    // A filtered trace keeps TRACE_DEPTH-1; a trace filled in mode 0 loses its oldest entry
-    // at the next record, kept or dropped.
+    // A filtered trace fills to TRACE_DEPTH like an unfiltered one; a dropped record on a full
+    // trace evicts nothing, a kept one the oldest entry.
     filter_ = kFilterWrites;
-    for (uint32_t index = 0; index < depth + 2; ++index) record_with(make_record(0, 0xF, 0), true);
-    expect_state("filtered fill", false, depth - 1);
+    for (uint32_t index = 0; index < depth + 2; ++index) {
+      record_with(make_record(0, 0xF, 0), true);
+      if (index % 3 == 0) record_with(make_record(0, 0x0, 0), true);
+    }
+    expect_state("filtered fill", false, depth);
     filter_ = kFilterAll;
     cycle(rearm, false);
     for (uint32_t index = 0; index < depth; ++index) record_with(make_record(0, 0xF, 0), false);
     filter_ = kFilterWrites;
     record_with(make_record(0, 0x0, 0), true);
-    expect_state("dropped record on a full trace", false, depth - 1);
+    expect_state("dropped record on a full trace", false, depth);
     filter_ = kFilterAll;
     cycle(rearm, false);
     for (uint32_t index = 0; index < depth; ++index) record_with(make_record(0, 0xF, 0), false);
     filter_ = kFilterOwner;
     record_with(make_record(0, 0xF, 0), true);
-    expect_state("kept record on a full trace", false, depth - 1);
+    expect_state("kept record on a full trace", false, depth);
     // A trigger the filter would drop is stored; N = 0 freezes at once.
     mask_ = static_cast<uint8_t>(kFaultMaskReset | (1u << kFaultWatch));
     filter_ = kFilterOwner | (1u << kTraceCfgOwnerBit);
     cycle(rearm, false);
     record_with(make_record(0, 0xF, 1), false);
     record_with(make_record(kFaultIllegalBe, 0x6, 0), true);
-    expect_state("trigger the filter would drop", true, depth - 1 < 2 ? depth - 1 : 2);
+    expect_state("trigger the filter would drop", true, std::min(depth, 2u));
     // Post-trigger counts 1, TRACE_DEPTH-1 and between, under a filter.
     const uint32_t counts[] = {1u, depth - 1, depth / 2};
     for (uint32_t n : counts) {
@@ -318,8 +315,7 @@ class Bench {
         }
         record_with(make_record(0, 0xC, 1), index + 1 == n);
       }
-      expect_state("post-trigger frozen at N", true,
-                   std::min(depth - 1, 3u + 1u + n));
+      expect_state("post-trigger frozen at N", true, std::min(depth, 3u + 1u + n));
     }
     // A watch hit (fev_w) triggers, with its mask bit; N = 1 then one more kept record.
     post_ = 1;
