@@ -1028,8 +1028,10 @@ The proofs run on ``ki_line`` (free inputs: the line, the enable, the fetch,
 LIMIT) and on ``ki_stats`` (free line events constrained as ``ki_line`` gives
 them: at most one event per line and cycle, answered only with a latency of
 at least 1) at ``CNT_W`` 4 and ``IRQ_W`` 2; no property depends on a width
-beyond its counters' range. Every assertion is proved unbounded (abc pdr) and
-every cover run is bounded.
+beyond its counters' range. Every assertion is proved unbounded (abc pdr, or
+k-induction with smtbmc where pdr does not finish, as for the histogram sum,
+whose invariant spans every bin's base and pending count) and every cover run
+is bounded.
 
 Cover points of the new features in the bound checkers, for the block tests
 to hit in simulation: every ``c_*`` of the table above, and
