@@ -1,11 +1,14 @@
 // kite-irqmon line monitor: previous sample, measurement state and wait or service count of
 // one interrupt line, and the event the line has in this cycle (from the state and the inputs).
+// A disabled line drops its measurement and has no event.
 module ki_line #(
     parameter integer CNT_W = 16
 ) (
     input wire clk,
     input wire rst,
     input wire irq_line,
+    // LINE_EN bit of this line, from a register.
+    input wire line_enable,
     input wire vector_fetch,
     input wire [CNT_W-1:0] limit,
     output wire pending,
@@ -56,54 +59,62 @@ module ki_line #(
     withdrawn = 1'b0;
     unanswered = 1'b0;
     served = 1'b0;
-    case (state_reg)
-      KI_LINE_IDLE: begin
-        if (rise) begin
-          if (limit_zero) begin
-            unanswered = 1'b1;
-            state_next = KI_LINE_OVERDUE;
-          end else begin
-            state_next = KI_LINE_WAIT;
-            count_next = CNT_ONE;
+    if (!line_enable) begin
+      // A measurement in flight is dropped and counted nowhere.
+      state_next = KI_LINE_IDLE;
+      count_next = CNT_ZERO;
+    end else begin
+      case (state_reg)
+        KI_LINE_IDLE: begin
+          if (rise) begin
+            if (limit_zero) begin
+              unanswered = 1'b1;
+              state_next = KI_LINE_OVERDUE;
+            end else begin
+              state_next = KI_LINE_WAIT;
+              count_next = CNT_ONE;
+            end
           end
         end
-      end
-      KI_LINE_WAIT: begin
-        if (!irq_line) begin
-          withdrawn  = 1'b1;
-          state_next = KI_LINE_IDLE;
-          count_next = CNT_ZERO;
-        end else if (vector_fetch && wait_within_limit) begin
-          answered   = 1'b1;
-          state_next = KI_LINE_SERVE;
-          count_next = CNT_ONE;
-        end else if (wait_at_limit) begin
-          unanswered = 1'b1;
-          state_next = KI_LINE_OVERDUE;
-          count_next = CNT_ZERO;
-        end else begin
-          // The wait stays below LIMIT, itself at most CNT_MAX, so this never wraps.
-          count_next = count_reg + CNT_ONE;
+        KI_LINE_WAIT: begin
+          if (!irq_line) begin
+            withdrawn  = 1'b1;
+            state_next = KI_LINE_IDLE;
+            count_next = CNT_ZERO;
+          end else if (vector_fetch && wait_within_limit) begin
+            answered   = 1'b1;
+            state_next = KI_LINE_SERVE;
+            count_next = CNT_ONE;
+          end else if (wait_at_limit) begin
+            unanswered = 1'b1;
+            state_next = KI_LINE_OVERDUE;
+            count_next = CNT_ZERO;
+          end else begin
+            // The wait stays below LIMIT, itself at most CNT_MAX, so this never wraps.
+            count_next = count_reg + CNT_ONE;
+          end
         end
-      end
-      KI_LINE_SERVE: begin
-        if (!irq_line) begin
-          served = 1'b1;
-          state_next = KI_LINE_IDLE;
-          count_next = CNT_ZERO;
-        end else if (count_reg != CNT_MAX) begin
-          count_next = count_reg + CNT_ONE;
+        KI_LINE_SERVE: begin
+          if (!irq_line) begin
+            served = 1'b1;
+            state_next = KI_LINE_IDLE;
+            count_next = CNT_ZERO;
+          end else if (count_reg != CNT_MAX) begin
+            count_next = count_reg + CNT_ONE;
+          end
         end
-      end
-      default: begin
-        // OVERDUE: nothing is measured until the fall.
-        if (!irq_line) begin
-          state_next = KI_LINE_IDLE;
+        default: begin
+          // OVERDUE: nothing is measured until the fall.
+          if (!irq_line) begin
+            state_next = KI_LINE_IDLE;
+          end
         end
-      end
-    endcase
+      endcase
+    end
   end
 
+  // The previous sample follows the line whether enabled or not, so a line enabled while high
+  // is measured from its next rise, never from the cycle of the enable.
   always @(posedge clk) begin
     if (rst) begin
       prev_reg  <= 1'b0;
@@ -118,7 +129,7 @@ module ki_line #(
 
   // Nothing is observed in a cycle with rst high.
   assign pending = (state_reg == KI_LINE_WAIT);
-  assign answer_ready = pending & irq_line & wait_within_limit & ~rst;
+  assign answer_ready = pending & irq_line & line_enable & wait_within_limit & ~rst;
   assign ev_answered = answered & ~rst;
   assign ev_withdrawn = withdrawn & ~rst;
   assign ev_unanswered = unanswered & ~rst;

@@ -1,5 +1,5 @@
-// kite-irqmon register file: APB completer with zero wait states, control registers, sticky
-// alarm status, the read multiplexer and the registered alarm interrupt.
+// kite-irqmon register file: APB completer with zero wait states, control registers, line
+// enables and thresholds, sticky alarm status, the read multiplexer and the alarm interrupt.
 // Read data and the slave error are registered in the setup phase and shown in the access phase.
 module ki_regs #(
     parameter integer IRQ_W = 4,
@@ -45,14 +45,18 @@ module ki_regs #(
     input wire [IRQ_W-1:0] pending,
     input wire             alarm_latency,
     input wire             alarm_unanswered,
+    // This cycle's alarm events per line: latency above the line's threshold, and unanswered.
+    input wire [IRQ_W-1:0] alarm_latency_lines,
+    input wire [IRQ_W-1:0] alarm_unanswered_lines,
 
-    // Control.
-    output wire [CNT_W-1:0] limit,
-    output wire [CNT_W-1:0] threshold,
-    output wire [CNT_W-1:0] bin_width,
-    output wire             clear_stats,
-    output wire             record_clear,
-    output wire             alarm_irq
+    // Control; line thresholds packed, line i at bits i*CNT_W.
+    output wire [      CNT_W-1:0] limit,
+    output wire [      IRQ_W-1:0] line_enable,
+    output wire [IRQ_W*CNT_W-1:0] line_threshold,
+    output wire [      CNT_W-1:0] bin_width,
+    output wire                   clear_stats,
+    output wire                   record_clear,
+    output wire                   alarm_irq
 );
   `include "ki_defs.vh"
 
@@ -66,6 +70,7 @@ module ki_regs #(
   localparam [KI_CONFIG_CNT_W_W-1:0] CONFIG_CNT_W = CNT_W[KI_CONFIG_CNT_W_W-1:0];
 
   integer line;
+  integer line_set;
 
   // Control and status state, all reset.
   reg alarm_en_reg;
@@ -80,6 +85,14 @@ module ki_regs #(
   reg [CNT_W-1:0] threshold_next;
   reg [CNT_W-1:0] bin_width_reg;
   reg [CNT_W-1:0] bin_width_next;
+  reg [IRQ_W-1:0] line_enable_reg;
+  reg [IRQ_W-1:0] line_enable_next;
+  reg [IRQ_W-1:0] line_alarm_latency_reg;
+  reg [IRQ_W-1:0] line_alarm_latency_next;
+  reg [IRQ_W-1:0] line_alarm_unanswered_reg;
+  reg [IRQ_W-1:0] line_alarm_unanswered_next;
+  reg [IRQ_W*CNT_W-1:0] line_threshold_reg;
+  reg [IRQ_W*CNT_W-1:0] line_threshold_next;
   reg alarm_irq_reg;
   wire alarm_irq_next;
 
@@ -99,15 +112,21 @@ module ki_regs #(
   wire write_limit;
   wire write_threshold;
   wire write_bin_width;
+  wire write_line_en;
+  wire write_line_alarm;
+  wire write_line_threshold;
+  wire in_line_threshold;
   reg [31:0] read_value;
   reg mapped;
   reg [KI_HIST_INDEX_W-1:0] hist_index;
   reg [KI_LINE_INDEX_W-1:0] line_index;
+  wire [KI_LINE_INDEX_W-1:0] threshold_index;
   // Distances from a register group's base: only the word index within the group is read,
   // the group's range is decoded from the offset itself.
   /* verilator lint_off UNUSEDSIGNAL */
   reg [OFFSET_W-1:0] hist_delta;
   reg [OFFSET_W-1:0] line_delta;
+  wire [OFFSET_W-1:0] threshold_delta;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign offset = {s_apb_paddr[OFFSET_W-1:WORD_LSB], {WORD_LSB{1'b0}}};
@@ -120,6 +139,13 @@ module ki_regs #(
   assign write_limit = write_access & (offset == KI_OFF_LIMIT);
   assign write_threshold = write_access & (offset == KI_OFF_THRESHOLD);
   assign write_bin_width = write_access & (offset == KI_OFF_BIN_WIDTH);
+  assign write_line_en = write_access & (offset == KI_OFF_LINE_EN);
+  assign write_line_alarm = write_access & (offset == KI_OFF_LINE_ALARM);
+  assign in_line_threshold = (offset >= KI_OFF_LINE_THRESHOLD_BASE) &&
+      (offset < KI_OFF_LINE_THRESHOLD_END);
+  assign write_line_threshold = write_access & in_line_threshold;
+  assign threshold_delta = offset - KI_OFF_LINE_THRESHOLD_BASE;
+  assign threshold_index = threshold_delta[WORD_LSB+:KI_LINE_INDEX_W];
 
   assign clear_stats = write_cmd & s_apb_pwdata[KI_CMD_CLEAR_STATS_BIT];
   assign record_clear = write_status & s_apb_pwdata[KI_STATUS_RECORD_BIT];
@@ -134,6 +160,21 @@ module ki_regs #(
         (status_latency_reg & ~(write_status & s_apb_pwdata[KI_STATUS_LATENCY_BIT]));
     status_unanswered_next = alarm_unanswered |
         (status_unanswered_reg & ~(write_status & s_apb_pwdata[KI_STATUS_UNANSWERED_BIT]));
+    line_enable_next = write_line_en ? s_apb_pwdata[KI_LINE_EN_LSB+:IRQ_W] : line_enable_reg;
+    // Per line and kind, sticky and write-one-to-clear like STATUS, each bit on its own.
+    line_alarm_latency_next = alarm_latency_lines | (line_alarm_latency_reg &
+        ~({IRQ_W{write_line_alarm}} & s_apb_pwdata[KI_LINE_ALARM_LATENCY_LSB+:IRQ_W]));
+    line_alarm_unanswered_next = alarm_unanswered_lines | (line_alarm_unanswered_reg &
+        ~({IRQ_W{write_line_alarm}} & s_apb_pwdata[KI_LINE_ALARM_UNANSWERED_LSB+:IRQ_W]));
+    // A THRESHOLD write sets every line's threshold; a LINE_THRESHOLD write sets one line's.
+    for (line_set = 0; line_set < IRQ_W; line_set = line_set + 1) begin
+      if (write_threshold ||
+          (write_line_threshold && (threshold_index == line_set[KI_LINE_INDEX_W-1:0]))) begin
+        line_threshold_next[line_set*CNT_W+:CNT_W] = s_apb_pwdata[CNT_W-1:0];
+      end else begin
+        line_threshold_next[line_set*CNT_W+:CNT_W] = line_threshold_reg[line_set*CNT_W+:CNT_W];
+      end
+    end
   end
 
   assign alarm_irq_next = alarm_en_reg & (status_latency_reg | status_unanswered_reg);
@@ -179,6 +220,11 @@ module ki_regs #(
       end
       KI_OFF_FIRST_LATENCY: read_value[CNT_W-1:0] = record_latency;
       KI_OFF_FIRST_STAMP: read_value = record_stamp;
+      KI_OFF_LINE_EN: read_value[KI_LINE_EN_LSB+:IRQ_W] = line_enable_reg;
+      KI_OFF_LINE_ALARM: begin
+        read_value[KI_LINE_ALARM_LATENCY_LSB+:IRQ_W] = line_alarm_latency_reg;
+        read_value[KI_LINE_ALARM_UNANSWERED_LSB+:IRQ_W] = line_alarm_unanswered_reg;
+      end
       default: begin
         // The histogram ends where the per-line registers begin.
         if (offset >= KI_OFF_HIST_BASE && offset < KI_OFF_LINE_BASE) begin
@@ -192,6 +238,13 @@ module ki_regs #(
               end else begin
                 read_value[CNT_W-1:0] = line_count[line*CNT_W+:CNT_W];
               end
+            end
+          end
+        end else if (in_line_threshold) begin
+          // Thresholds of lines IRQ_W .. 7 are mapped and read as zero, like the statistics.
+          for (line = 0; line < IRQ_W; line = line + 1) begin
+            if (threshold_index == line[KI_LINE_INDEX_W-1:0]) begin
+              read_value[CNT_W-1:0] = line_threshold_reg[line*CNT_W+:CNT_W];
             end
           end
         end else begin
@@ -213,6 +266,10 @@ module ki_regs #(
       limit_reg <= CNT_MAX;
       threshold_reg <= CNT_MAX;
       bin_width_reg <= BIN_WIDTH_RESET;
+      line_enable_reg <= {IRQ_W{1'b1}};
+      line_alarm_latency_reg <= {IRQ_W{1'b0}};
+      line_alarm_unanswered_reg <= {IRQ_W{1'b0}};
+      line_threshold_reg <= {IRQ_W{CNT_MAX}};
       alarm_irq_reg <= 1'b0;
       prdata_reg <= 32'd0;
       pslverr_reg <= 1'b0;
@@ -223,6 +280,10 @@ module ki_regs #(
       limit_reg <= limit_next;
       threshold_reg <= threshold_next;
       bin_width_reg <= bin_width_next;
+      line_enable_reg <= line_enable_next;
+      line_alarm_latency_reg <= line_alarm_latency_next;
+      line_alarm_unanswered_reg <= line_alarm_unanswered_next;
+      line_threshold_reg <= line_threshold_next;
       alarm_irq_reg <= alarm_irq_next;
       prdata_reg <= prdata_next;
       pslverr_reg <= pslverr_next;
@@ -233,7 +294,8 @@ module ki_regs #(
   assign s_apb_pready = 1'b1;
   assign s_apb_pslverr = pslverr_reg;
   assign limit = limit_reg;
-  assign threshold = threshold_reg;
+  assign line_enable = line_enable_reg;
+  assign line_threshold = line_threshold_reg;
   assign bin_width = bin_width_reg;
   assign alarm_irq = alarm_irq_reg;
 

@@ -21,11 +21,11 @@ module ki_stats #(
     input wire [IRQ_W*CNT_W-1:0] ev_latency,
     input wire [IRQ_W*CNT_W-1:0] ev_service,
 
-    // Control.
-    input wire [CNT_W-1:0] threshold,
-    input wire [CNT_W-1:0] bin_width,
-    input wire             clear_stats,
-    input wire             record_clear,
+    // Control; each line's latency alarm threshold, line i at bits i*CNT_W.
+    input wire [IRQ_W*CNT_W-1:0] line_threshold,
+    input wire [      CNT_W-1:0] bin_width,
+    input wire                   clear_stats,
+    input wire                   record_clear,
 
     // Statistics.
     output wire [IRQ_W*CNT_W-1:0] line_count,
@@ -41,9 +41,10 @@ module ki_stats #(
     output wire [      CNT_W-1:0] unanswered_count,
     output wire [    8*CNT_W-1:0] hist,              // eight bins, bin b at bits b*CNT_W
 
-    // Alarm events of this cycle and the first-alarm record.
+    // Alarm events of this cycle, by kind and by line, and the first-alarm record.
     output wire             alarm_latency,
     output wire             alarm_unanswered,
+    output wire [IRQ_W-1:0] alarm_latency_lines,
     output wire             record_valid,
     output wire [      2:0] record_line,
     output wire             record_kind,
@@ -140,6 +141,7 @@ module ki_stats #(
   reg [KI_HIST_BINS*EDGE_W-1:0] bin_edges;
   reg [CNT_W-1:0] latency;
   reg [CNT_W-1:0] service;
+  reg [IRQ_W-1:0] latency_alarm_line;
   reg [IRQ_W-1:0] alarm_line;
   reg first_found;
   reg [KI_LINE_INDEX_W-1:0] first_line;
@@ -252,6 +254,7 @@ module ki_stats #(
     cycle_last = CNT_ZERO;
     cycle_service_last = CNT_ZERO;
     ready_hist_add = {(KI_HIST_BINS * ADD_W) {1'b0}};
+    latency_alarm_line = {IRQ_W{1'b0}};
     alarm_line = {IRQ_W{1'b0}};
     line_bin = {KI_HIST_BINS{1'b0}};
     above_edge = {KI_HIST_BINS{1'b0}};
@@ -290,7 +293,9 @@ module ki_stats #(
       if (ev_served[line]) begin
         cycle_service_last = service;
       end
-      alarm_line[line] = (ev_answered[line] & (latency > threshold)) | ev_unanswered[line];
+      // Both sides of the compare are registers; the answered event only gates the result.
+      latency_alarm_line[line] = ev_answered[line] & (latency > line_threshold[line*CNT_W+:CNT_W]);
+      alarm_line[line] = latency_alarm_line[line] | ev_unanswered[line];
     end
   end
 
@@ -429,7 +434,8 @@ module ki_stats #(
   assign withdrawn_count = withdrawn_reg;
   assign unanswered_count = unanswered_reg;
   assign hist = hist_base_next;
-  assign alarm_latency = |(ev_answered & alarm_line);
+  assign alarm_latency = |latency_alarm_line;
+  assign alarm_latency_lines = latency_alarm_line;
   assign alarm_unanswered = |ev_unanswered;
   assign record_valid = record_valid_reg;
   assign record_line = record_line_reg;

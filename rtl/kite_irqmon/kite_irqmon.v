@@ -69,7 +69,8 @@ module kite_irqmon #(
 
   // Control.
   wire [CNT_W-1:0] limit;
-  wire [CNT_W-1:0] threshold;
+  wire [IRQ_W-1:0] line_enable;
+  wire [IRQ_W*CNT_W-1:0] line_threshold;
   wire [CNT_W-1:0] bin_width;
   wire clear_stats;
   wire record_clear;
@@ -89,6 +90,7 @@ module kite_irqmon #(
   wire [KI_HIST_BINS*CNT_W-1:0] hist;
   wire alarm_latency;
   wire alarm_unanswered;
+  wire [IRQ_W-1:0] alarm_latency_lines;
   wire record_valid;
   wire [KI_LINE_INDEX_W-1:0] record_line;
   wire record_kind;
@@ -107,6 +109,7 @@ module kite_irqmon #(
           .clk(clk),
           .rst(rst),
           .irq_line(irq[line]),
+          .line_enable(line_enable[line]),
           .vector_fetch(vector_fetch),
           .limit(limit),
           .pending(pending[line]),
@@ -135,7 +138,7 @@ module kite_irqmon #(
       .ev_served(ev_served),
       .ev_latency(ev_latency),
       .ev_service(ev_service),
-      .threshold(threshold),
+      .line_threshold(line_threshold),
       .bin_width(bin_width),
       .clear_stats(clear_stats),
       .record_clear(record_clear),
@@ -153,6 +156,7 @@ module kite_irqmon #(
       .hist(hist),
       .alarm_latency(alarm_latency),
       .alarm_unanswered(alarm_unanswered),
+      .alarm_latency_lines(alarm_latency_lines),
       .record_valid(record_valid),
       .record_line(record_line),
       .record_kind(record_kind),
@@ -196,8 +200,11 @@ module kite_irqmon #(
       .pending(pending),
       .alarm_latency(alarm_latency),
       .alarm_unanswered(alarm_unanswered),
+      .alarm_latency_lines(alarm_latency_lines),
+      .alarm_unanswered_lines(ev_unanswered),
       .limit(limit),
-      .threshold(threshold),
+      .line_enable(line_enable),
+      .line_threshold(line_threshold),
       .bin_width(bin_width),
       .clear_stats(clear_stats),
       .record_clear(record_clear),

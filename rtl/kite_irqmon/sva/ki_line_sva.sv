@@ -1,12 +1,13 @@
 // Bound checker for ki_line, from the specification's Measurement section: every pending line
-// has a running measurement, and a measurement ends only at a vector fetch, a fall or the limit.
-// The previous cycle's inputs and state are kept here; the line's own state is read through bind.
+// has a running measurement, a measurement ends only at a fetch, a fall, the limit or a disable,
+// and the line's events equal those of an independent rise-age model kept in this checker.
 module ki_line_sva #(
     parameter integer CNT_W = 16
 ) (
     input wire clk,
     input wire rst,
     input wire irq_line,
+    input wire line_enable,
     input wire vector_fetch,
     input wire [CNT_W-1:0] limit,
     input wire pending,
@@ -34,6 +35,7 @@ module ki_line_sva #(
   logic past_irq_reg;
   logic past_fetch_reg;
   logic [CNT_W-1:0] past_limit_reg;
+  logic past_enable_reg;
   logic [1:0] past_state_reg;
   logic [CNT_W-1:0] past_count_reg;
 
@@ -45,10 +47,52 @@ module ki_line_sva #(
       past_valid_reg <= 1'b1;
       past_irq_reg   <= irq_line;
     end
-    past_fetch_reg <= vector_fetch;
-    past_limit_reg <= limit;
-    past_state_reg <= state_reg;
-    past_count_reg <= count_reg;
+    past_fetch_reg  <= vector_fetch;
+    past_limit_reg  <= limit;
+    past_enable_reg <= line_enable;
+    past_state_reg  <= state_reg;
+    past_count_reg  <= count_reg;
+  end
+
+  // Independent model of the specification's events: the rise (the previous sample is
+  // past_irq_reg, reset low), whether a measurement is open, and its age t - r.
+  logic open_reg;
+  logic [CNT_W:0] age_reg;
+  logic withdrawn_since_rise_reg;
+  logic limit_changed_reg;
+  logic model_rise;
+  logic model_open;
+  logic [CNT_W:0] model_age;
+  logic [CNT_W:0] limit_ext;
+  logic model_answered;
+  logic model_withdrawn;
+  logic model_unanswered;
+  logic withdrawn_since_rise;
+  logic limit_changed;
+
+  assign limit_ext = {1'b0, limit};
+  assign model_rise = line_enable && irq_line && !past_irq_reg;
+  assign model_open = line_enable && (model_rise || open_reg);
+  assign model_age = model_rise ? '0 : age_reg + 1'b1;
+  assign model_answered = model_open && !model_rise && irq_line && vector_fetch
+      && (model_age <= limit_ext);
+  assign model_withdrawn = line_enable && open_reg && !irq_line;
+  assign model_unanswered = model_open && irq_line && !model_answered && (model_age >= limit_ext);
+  assign withdrawn_since_rise = withdrawn_since_rise_reg && !model_rise;
+  assign limit_changed = !model_rise && (limit_changed_reg || (limit != past_limit_reg));
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      open_reg <= 1'b0;
+      age_reg <= '0;
+      withdrawn_since_rise_reg <= 1'b0;
+      limit_changed_reg <= 1'b0;
+    end else begin
+      open_reg <= model_open && !model_answered && !model_withdrawn && !model_unanswered;
+      age_reg <= model_open ? model_age : '0;
+      withdrawn_since_rise_reg <= withdrawn_since_rise || ev_withdrawn;
+      limit_changed_reg <= limit_changed;
+    end
   end
 
   logic in_wait;
@@ -88,8 +132,46 @@ module ki_line_sva #(
   a_line_idle_only_at_fall :
   assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
       (past_valid_reg && (past_state_reg != KI_LINE_IDLE) && (state_reg == KI_LINE_IDLE))
-      |-> !past_irq_reg)
+      |-> (!past_irq_reg || !past_enable_reg))
   else $error("line: measurement ended in state %0d with the line high", past_state_reg);
+
+  a_line_disabled_quiet :
+  assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
+      !line_enable |-> (!ev_answered && !ev_withdrawn && !ev_unanswered && !ev_served
+      && !answer_ready) ##1 (state_reg == KI_LINE_IDLE))
+  else $error("line: a disabled line has an event or leaves IDLE");
+
+  // The sign-off properties' concurrent twins: the events against the rise-age model.
+  a_line_answered_rule :
+  assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
+      ev_answered == model_answered)
+  else $error("line: answered %b, the rise-age model says %b", ev_answered, model_answered);
+
+  a_line_latency_exact :
+  assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
+      ev_answered |-> ({1'b0, ev_latency} == model_age))
+  else $error("line: answered latency %0d, %0d cycles since the rise", ev_latency, model_age);
+
+  a_line_withdrawn_rule :
+  assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
+      ev_withdrawn == model_withdrawn)
+  else $error("line: withdrawn %b, the rise-age model says %b", ev_withdrawn, model_withdrawn);
+
+  a_line_withdrawn_once :
+  assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
+      withdrawn_since_rise |-> (!ev_withdrawn && !ev_answered && !ev_unanswered && !ev_served))
+  else $error("line: an event after the line was withdrawn, before its next rise");
+
+  a_line_unanswered_rule :
+  assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
+      ev_unanswered == model_unanswered)
+  else $error("line: unanswered %b, the rise-age model says %b", ev_unanswered, model_unanswered);
+
+  a_line_unanswered_at_limit :
+  assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
+      ev_unanswered |-> (({1'b0, ev_latency} == model_age)
+      && (limit_changed || (model_age == limit_ext))))
+  else $error("line: unanswered at wait %0d, age %0d, LIMIT %0d", ev_latency, model_age, limit);
 
   a_line_overdue_only_at_limit :
   assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
@@ -129,12 +211,27 @@ module ki_line_sva #(
       ev_served |-> (ev_service != '0))
   else $error("line: served with a service time of zero");
 
+  c_line_answered :
+  cover property (@(posedge clk) disable iff (rst) ev_answered);
   c_line_answered_at_limit :
   cover property (@(posedge clk) disable iff (rst) ev_answered && (ev_latency == limit));
   c_line_withdrawn :
   cover property (@(posedge clk) disable iff (rst) ev_withdrawn);
+  c_line_withdrawn_at_fetch :
+  cover property (@(posedge clk) disable iff (rst) ev_withdrawn && vector_fetch);
   c_line_unanswered :
   cover property (@(posedge clk) disable iff (rst) ev_unanswered);
+  c_line_unanswered_limit_zero :
+  cover property (@(posedge clk) disable iff (rst) ev_unanswered && (limit == '0));
+  c_line_disabled_in_wait :
+  cover property (@(posedge clk) disable iff (rst) !line_enable && (state_reg == KI_LINE_WAIT));
+  c_line_disabled_in_serve :
+  cover property (@(posedge clk) disable iff (rst) !line_enable && (state_reg == KI_LINE_SERVE));
+  c_line_disabled_in_overdue :
+  cover property (@(posedge clk) disable iff (rst) !line_enable && (state_reg == KI_LINE_OVERDUE));
+  c_line_enabled_while_high :
+  cover property (@(posedge clk) disable iff (rst)
+      past_valid_reg && line_enable && !past_enable_reg && irq_line && past_irq_reg);
 
 endmodule
 
@@ -144,6 +241,7 @@ bind ki_line ki_line_sva #(
     .clk(clk),
     .rst(rst),
     .irq_line(irq_line),
+    .line_enable(line_enable),
     .vector_fetch(vector_fetch),
     .limit(limit),
     .pending(pending),
