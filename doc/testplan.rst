@@ -284,7 +284,7 @@ other tests, the random ones above all, usually hit it too.
      - ``trace_post_control``
    * - ``cp_trace_trigger_filtered``
      - a trigger the filter would drop was stored
-     - ``trace_filter_modes``
+     - ``trace_trigger_filtered``
    * - ``cp_timeout_programmed``
      - an abort at a programmed limit other than TIMEOUT
      - ``timeout_programmed``
@@ -354,7 +354,11 @@ settings, the trace filter and post-trigger count).
        on one record give one event; a hit on a record with a check code gives two
      - default
    * - ``trace_filter_modes``
-     - each filter mode against the harness's trace; a trigger the filter would drop
+     - each filter mode against the harness's trace, partly filled and wrapped
+     - default, small
+   * - ``trace_trigger_filtered``
+     - a trigger the writes filter and the bring-up-only filter would drop, stored as the
+       newest entry
      - default, small
    * - ``trace_post_0``, ``trace_post_1``, ``trace_post_depth_m1``
      - *N* = 0, 1 and TRACE_DEPTH - 1 with three filters; faults during the count logged, never

@@ -2542,8 +2542,7 @@ struct TraceRun {
     }
 };
 
-// Each capture filter mode (faults masked so nothing triggers), then a trigger the filter
-// would drop.
+// Each capture filter mode, faults masked so that nothing triggers.
 bool trace_filter_modes() {
     Bench bench("trace_filter_modes", 120);
     if (!reset_for(bench, 2)) return false;
@@ -2575,18 +2574,30 @@ bool trace_filter_modes() {
         if (run.shadow.entries.empty() && m != 0) return bench.fail("a filter mode stored nothing");
         std::printf("  filter %-15s %zu entries\n", names[m], run.shadow.entries.size());
     }
-    // Filtered records are still faults: reported codes, the bring-up filter, core read of
-    // an aliased address as the trigger the filter would drop.
-    if (!run.control(kRegFaultMask, kFaultMaskReset) || !run.control(kRegTraceCtrl, 1) ||
-        !run.control(kRegFaultStatus, 0x7F)) return false;
-    if (!run.traffic(8, false)) return false;
-    const uint32_t alias = (1u << ram_words_w(bench.params)) | dbg_word_lo(bench.params);
-    if (!core_access(bench, run.core, alias, 0x0, 0) || !bench.run(3)) return false;
-    run.flush();
-    if (!bench.out.trace_frozen || !bench.out.fault || bench.out.fault_code != kFaultAlias) {
-        return bench.fail("the dropped trigger did not freeze the trace with ALIAS");
+    return bench.check_shadow();
+}
+
+// A trigger the filter would drop is stored: a core read of an aliased address under the
+// writes filter and under the bring-up-only filter.
+bool trace_trigger_filtered() {
+    Bench bench("trace_trigger_filtered", 126);
+    if (!reset_for(bench, 2)) return false;
+    TraceRun run(bench, 126);
+    for (uint32_t filter : {1u, 3u | 4u}) {
+        if (!run.control(kRegTraceCfg, filter) || !run.control(kRegTraceCtrl, 1) ||
+            !run.control(kRegFaultStatus, 0x7F)) return false;
+        if (!run.traffic(8, false)) return false;
+        const uint32_t alias = (1u << ram_words_w(bench.params)) | dbg_word_lo(bench.params);
+        if (!core_access(bench, run.core, alias, 0x0, 0) || !bench.run(3)) return false;
+        run.flush();
+        if (!bench.out.trace_frozen || !bench.out.fault || bench.out.fault_code != kFaultAlias) {
+            return bench.fail("the dropped trigger did not freeze the trace with ALIAS");
+        }
+        if (!check_trace(bench, run.shadow, "trigger the filter would drop")) return false;
+        const ObservedRecord& newest = run.shadow.entries.back();
+        if (newest.addr != alias || newest.code != kFaultAlias) return bench.fail("the trigger is not the newest entry");
     }
-    return check_trace(bench, run.shadow, "trigger the filter would drop") && bench.check_shadow();
+    return bench.check_shadow();
 }
 
 // Post-trigger count N (0, 1, TRACE_DEPTH-1) with each filter; faults in the post-trigger
@@ -3013,6 +3024,7 @@ std::vector<TestCase> all_tests() {
         {"watch_report_core", [] { return watch_report("watch_report_core", Master::kCore); }, kBuildDefault},
         {"watch_report_dbg", [] { return watch_report("watch_report_dbg", Master::kDbg); }, kBuildDefault},
         {"trace_filter_modes", [] { return trace_filter_modes(); }, kBuildDefault | kBuildSmall},
+        {"trace_trigger_filtered", [] { return trace_trigger_filtered(); }, kBuildDefault | kBuildSmall},
         {"trace_post_0", [] { return trace_post_trigger("trace_post_0", 0); }, kBuildDefault | kBuildSmall},
         {"trace_post_1", [] { return trace_post_trigger("trace_post_1", 1); }, kBuildDefault | kBuildSmall},
         {"trace_post_depth_m1", [] { return trace_post_trigger("trace_post_depth_m1", uint32_t(harness_params().trace_depth - 1)); }, kBuildDefault | kBuildSmall},
