@@ -57,6 +57,7 @@ public:
         out.init_done = top_->init_done;
         out.irq_uncorrectable = top_->irq_uncorrectable;
         out.irq_correctable = top_->irq_correctable;
+        out.irq_pass = top_->irq_pass;
         out.prdata = top_->s_apb_prdata;
         out.pready = top_->s_apb_pready;
         out.pslverr = top_->s_apb_pslverr;
@@ -169,7 +170,7 @@ void DirectedMaster::edge(bool grant, uint32_t rdata) {
 namespace {
 const uint32_t kPollOffsets[] = {0x000, 0x004, 0x008, 0x00C, 0x010, 0x014, 0x018, 0x01C, 0x020,
                                  0x024, 0x028, 0x02C, 0x030, 0x034, 0x038, 0x03C, 0x040, 0x044,
-                                 0x042, 0x015, 0x100, 0xFFC};
+                                 0x048, 0x04C, 0x042, 0x015, 0x100, 0xFFC};
 }
 
 void ApbHost::drive(Inputs& in) {
@@ -237,7 +238,9 @@ void ApbHost::edge(const Outputs& out) {
 Bench::Bench(const std::string& name, uint64_t seed, bool random_init)
     : params(harness_params()), model(params), ram(params.words(), seed * 7919 + 11),
       master(new IdleMaster(seed ^ 0xA5A5)), shadow(params.words()), known(params.words()),
-      name_(name), dut_(new Dut(seed, random_init)) {}
+      name_(name), dut_(new Dut(seed, random_init)) {
+    range_end = params.words() - 1;
+}
 
 Bench::~Bench() = default;
 
@@ -347,6 +350,7 @@ bool Bench::compare(const Outputs& e, const Outputs& a) {
     field("init_done", e.init_done, a.init_done);
     field("irq_uncorrectable", e.irq_uncorrectable, a.irq_uncorrectable);
     field("irq_correctable", e.irq_correctable, a.irq_correctable);
+    field("irq_pass", e.irq_pass, a.irq_pass);
     field("s_apb_prdata", e.prdata, a.prdata);
     field("s_apb_pready", e.pready, a.pready);
     field("s_apb_pslverr", e.pslverr, a.pslverr);
@@ -522,7 +526,7 @@ void Bench::edge_checks() {
         dph_single_ = single;
         dph_double_ = dbl;
     }
-    if (decision.owner == kOwnerScrub && word == params.words() - 1 && !in.rst) {
+    if (decision.owner == kOwnerScrub && word == range_end && !in.rst) {
         ++figures.passes;
         if (measure_pass && pass_seen_) {
             const uint64_t cycles = cycle - pass_start_;
@@ -567,12 +571,16 @@ bool Bench::step() {
     if (on_cycle) on_cycle();
     if (failed()) return false;
     uint32_t apb_addr = 0, apb_wdata = 0;
-    const bool inject_write = apb.access_write(apb_addr, apb_wdata) && (apb_addr & 0xFFC) == kRegInject;
+    const bool access_write = apb.access_write(apb_addr, apb_wdata);
+    const bool inject_write = access_write && (apb_addr & 0xFFC) == kRegInject;
     dut_->edge();
     if (compare_on_) edge_checks();
     cum_ce_[cycle % 8] = figures.ce_expected;
     cum_ue_[cycle % 8] = figures.ue_expected;
     model.step(in);
+    // The bench's own copy of SCRUB_END, from the writes it makes, for its pass figure.
+    if (in.rst) range_end = params.words() - 1;
+    else if (access_write && (apb_addr & 0xFFC) == kRegScrubEnd) range_end = apb_wdata & (params.words() - 1);
     ram.edge(out.ram_req, out.ram_addr, out.ram_we, out.ram_wdata, in.ram_grant);
     master->edge(out.mem_grant, out.mem_rdata);
     apb.edge(out);

@@ -229,6 +229,8 @@ public:
     uint64_t count_error_lanes(int weight) const;
     bool all_known() const;
     uint64_t cycle_of_last_pass = 0;
+    // SCRUB_END as the bench wrote it: a scrub read of it granted is a pass in the figures.
+    uint32_t range_end = 0;
     // Expected lane error counts (by the shadow) summed up to and including the edge that
     // ended the given recent cycle (the last eight are kept).
     uint64_t cum_ce(uint64_t at) const { return cum_ce_[at % 8]; }

@@ -41,6 +41,7 @@ module ks_guard_top #(
     output wire init_done,
     output wire irq_uncorrectable,
     output wire irq_correctable,
+    output wire irq_pass,
 
     input  wire        s_apb_psel,
     input  wire        s_apb_penable,
@@ -134,6 +135,7 @@ module ks_guard_top #(
       .init_done(init_done),
       .irq_uncorrectable(irq_uncorrectable),
       .irq_correctable(irq_correctable),
+      .irq_pass(irq_pass),
       .s_apb_psel(s_apb_psel),
       .s_apb_penable(s_apb_penable),
       .s_apb_pwrite(s_apb_pwrite),

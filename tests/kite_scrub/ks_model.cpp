@@ -21,16 +21,21 @@ void Model::reset_state() {
     s_ = State();
     s_.init_active = params_.init_on_reset != 0;
     s_.init_addr = 0;
+    s_.scrub_end = params_.words() - 1;
 }
 
 bool Model::idle() const {
     return !s_.lock && !s_.dph_master && !s_.dph_scrub && !s_.wb_pending && s_.starve == 0 &&
-           s_.init_active == (params_.init_on_reset != 0) && (!s_.init_active || s_.init_addr == 0);
+           !s_.restart && !s_.pass_active && s_.scrub_addr == 0 &&
+           s_.init_active == (params_.init_on_reset != 0) && s_.init_addr == 0;
 }
 
 Decision Model::decide(const Inputs& in) const {
     Decision d;
-    const bool due = s_.scrub_en && s_.gap >= s_.interval;
+    // Scrub due: enabled, the gap count at INTERVAL, no restart pending, and in one-pass mode
+    // only while a pass is active (section "Scrub range").
+    const bool due = s_.scrub_en && s_.gap >= s_.interval && !s_.restart && (!s_.one_pass || s_.pass_active);
+    d.scrub_due = due;
     d.steal_wanted = !s_.init_active && (s_.wb_pending || due);
     d.forced = d.steal_wanted && s_.starve >= s_.force_after;
     if (s_.lock) {
@@ -95,6 +100,7 @@ Outputs Model::eval(const Inputs& in) const {
     out.init_done = !s_.init_active;
     out.irq_uncorrectable = s_.irq_ue;
     out.irq_correctable = s_.irq_ce;
+    out.irq_pass = s_.irq_pass;
     out.prdata = s_.prdata;
     out.pready = true;
     out.pslverr = s_.pslverr;
@@ -108,13 +114,13 @@ uint32_t Model::read_register(uint32_t paddr) const {
         return uint32_t(params_.ram_bytes_log2) | (uint32_t(params_.init_on_reset & 1) << 8);
     case kRegCtrl:
         return uint32_t(s_.scrub_en) | (uint32_t(s_.wb_en) << 1) | (uint32_t(s_.ue_irq_en) << 2) |
-               (uint32_t(s_.ce_irq_en) << 3);
+               (uint32_t(s_.ce_irq_en) << 3) | (uint32_t(s_.one_pass) << 4) | (uint32_t(s_.pass_irq_en) << 5);
     case kRegTiming: return s_.interval | (s_.force_after << 16);
     case kRegCeThreshold: return s_.ce_threshold;
     case kRegStatus:
         return uint32_t(s_.st_ue) | (uint32_t(s_.st_ce) << 1) | (uint32_t(s_.st_thr) << 2) |
-               (uint32_t(s_.st_pass) << 3) | (uint32_t(s_.init_active) << 8) |
-               (uint32_t(s_.wb_pending) << 9);
+               (uint32_t(s_.st_pass) << 3) | (uint32_t(s_.st_pass_done) << 4) | (uint32_t(s_.init_active) << 8) |
+               (uint32_t(s_.wb_pending) << 9) | (uint32_t(s_.pass_active) << 10);
     case kRegCeCount: return s_.ce_count;
     case kRegUeCount: return s_.ue_count;
     case kRegCeAddr: return s_.st_ce ? s_.ce_addr : 0;
@@ -126,6 +132,8 @@ uint32_t Model::read_register(uint32_t paddr) const {
     case kRegWbDone: return s_.wb_done;
     case kRegWbDropped: return s_.wb_dropped;
     case kRegInject: return s_.inj_mask | (s_.inj_lane << 16) | (uint32_t(s_.inj_arm) << 31);
+    case kRegScrubStart: return s_.scrub_start;
+    case kRegScrubEnd: return s_.scrub_end;
     default: return 0;
     }
 }
@@ -134,6 +142,8 @@ void Model::step(const Inputs& in) {
     last_ce_lanes = 0;
     last_ue_lanes = 0;
     last_pass = false;
+    last_pass_end = false;
+    last_restart = false;
     last_wb_done = false;
     last_wb_dropped = 0;
     if (in.rst) {
@@ -163,6 +173,9 @@ void Model::step(const Inputs& in) {
     const bool write = access && in.pwrite && mapped(in.paddr);
     const bool init_cmd = write && offset == kRegCtrl && (in.pwdata & kCtrlInitBit);
     const bool init_taken = init_cmd && !old.init_active;
+    // A pass command: a CTRL write with PASS_START and ONE_PASS both 1 (section "One-pass mode").
+    const bool pass_cmd = write && offset == kRegCtrl && (in.pwdata & kCtrlPassStartBit) && (in.pwdata & kCtrlOnePassBit);
+    const bool range_write = write && (offset == kRegScrubStart || offset == kRegScrubEnd);
 
     // Data phase decode.
     const bool dph_valid = old.dph_master || old.dph_scrub;
@@ -234,14 +247,32 @@ void Model::step(const Inputs& in) {
     }
 
     // Scrub engine.
+    // The restart flag clears at the first edge with no scrub read on the port un-granted; the
+    // address then becomes START, and a locked scrub read granted at that edge counts no pass.
     bool pass = false;
-    if (d.owner == kOwnerScrub && in.ram_grant) {
+    bool pass_end = false;
+    const bool scrub_granted = d.owner == kOwnerScrub && in.ram_grant;
+    const bool scrub_waiting = d.owner == kOwnerScrub && !in.ram_grant;
+    const bool restart_now = old.restart && !scrub_waiting;
+    if (scrub_granted) {
         n.gap = 1;
-        pass = old.scrub_addr == words - 1;
-        n.scrub_addr = pass ? 0 : old.scrub_addr + 1;
         ++tally_.scrub_reads;
     } else {
         n.gap = old.gap >= kCountMax ? kCountMax : old.gap + 1;
+    }
+    if (restart_now) {
+        n.scrub_addr = old.scrub_start;
+        ++tally_.restarts;
+    } else if (scrub_granted) {
+        pass = old.scrub_addr == old.scrub_end;
+        n.scrub_addr = pass ? old.scrub_start : (old.scrub_addr + 1) & (words - 1);
+        pass_end = pass && old.one_pass && old.pass_active;
+    }
+    n.restart = range_write || pass_cmd || (old.restart && !restart_now);
+    if (pass_cmd) {
+        n.pass_active = true;
+    } else if (!old.one_pass || pass_end) {
+        n.pass_active = false;
     }
     if (!d.steal_wanted || d.owner == kOwnerScrub || d.owner == kOwnerWriteback) {
         n.starve = 0;
@@ -262,6 +293,7 @@ void Model::step(const Inputs& in) {
          clear_wb_dropped = false;
     bool inject_written = false;
     bool st_ue = old.st_ue, st_ce = old.st_ce, st_thr = old.st_thr, st_pass = old.st_pass;
+    bool st_pass_done = old.st_pass_done;
     if (write) {
         switch (offset) {
         case kRegCtrl:
@@ -269,7 +301,11 @@ void Model::step(const Inputs& in) {
             n.wb_en = (in.pwdata >> 1) & 1;
             n.ue_irq_en = (in.pwdata >> 2) & 1;
             n.ce_irq_en = (in.pwdata >> 3) & 1;
+            n.one_pass = (in.pwdata >> 4) & 1;
+            n.pass_irq_en = (in.pwdata >> 5) & 1;
             break;
+        case kRegScrubStart: n.scrub_start = in.pwdata & (words - 1); break;
+        case kRegScrubEnd: n.scrub_end = in.pwdata & (words - 1); break;
         case kRegTiming:
             n.interval = in.pwdata & 0xFFFF;
             n.force_after = in.pwdata >> 16;
@@ -280,6 +316,7 @@ void Model::step(const Inputs& in) {
             if (in.pwdata & 2) st_ce = false;
             if (in.pwdata & 4) st_thr = false;
             if (in.pwdata & 8) st_pass = false;
+            if (in.pwdata & kStatusPassDoneBit) st_pass_done = false;
             break;
         case kRegCeCount: clear_ce = true; break;
         case kRegUeCount: clear_ue = true; break;
@@ -325,16 +362,19 @@ void Model::step(const Inputs& in) {
     }
     n.pass_count = sat_add(clear_pass ? 0 : old.pass_count, pass ? 1 : 0);
     if (pass) st_pass = true;
+    if (pass_end) st_pass_done = true;
     n.wb_done = sat_add(clear_wb_done ? 0 : old.wb_done, wb_done ? 1 : 0);
     n.wb_dropped = sat_add(clear_wb_dropped ? 0 : old.wb_dropped, dropped);
     n.st_ue = st_ue;
     n.st_ce = st_ce;
     n.st_thr = st_thr;
     n.st_pass = st_pass;
+    n.st_pass_done = st_pass_done;
 
     // Output flops: interrupts one cycle after their status and enable, APB read data.
     n.irq_ue = old.ue_irq_en && old.st_ue;
     n.irq_ce = old.ce_irq_en && old.st_thr;
+    n.irq_pass = old.pass_irq_en && old.st_pass_done;
     if (setup) {
         n.prdata = in.pwrite ? 0 : read_value;
         n.pslverr = !mapped(in.paddr);
@@ -346,11 +386,14 @@ void Model::step(const Inputs& in) {
     last_ce_lanes = ce_n;
     last_ue_lanes = ue_n;
     last_pass = pass;
+    last_pass_end = pass_end;
+    last_restart = restart_now;
     last_wb_done = wb_done;
     last_wb_dropped = dropped;
     tally_.ce_lanes += ce_n;
     tally_.ue_lanes += ue_n;
     tally_.passes += pass ? 1 : 0;
+    tally_.pass_ends += pass_end ? 1 : 0;
     tally_.wb_done += wb_done ? 1 : 0;
     tally_.wb_dropped += dropped;
     tally_.inject_taken += inject_taken ? 1 : 0;

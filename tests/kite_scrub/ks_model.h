@@ -32,9 +32,19 @@ constexpr uint32_t kRegScrubAddr = 0x034;
 constexpr uint32_t kRegWbDone = 0x038;
 constexpr uint32_t kRegWbDropped = 0x03C;
 constexpr uint32_t kRegInject = 0x040;
-constexpr uint32_t kRegLast = 0x040;
-constexpr uint32_t kIdValue = 0x4B530001u;
+constexpr uint32_t kRegScrubStart = 0x044;
+constexpr uint32_t kRegScrubEnd = 0x048;
+constexpr uint32_t kRegLast = 0x048;
+constexpr uint32_t kIdValue = 0x4B530100u;
+constexpr uint32_t kCtrlScrubEnBit = 1u << 0;
+constexpr uint32_t kCtrlOnePassBit = 1u << 4;
+constexpr uint32_t kCtrlPassIrqEnBit = 1u << 5;
 constexpr uint32_t kCtrlInitBit = 1u << 8;
+constexpr uint32_t kCtrlPassStartBit = 1u << 9;
+// CTRL with the reset enables, one-pass mode and a pass command: the command of the tests.
+constexpr uint32_t kCtrlPassCommand = 0xFu | kCtrlOnePassBit | kCtrlPassStartBit;
+constexpr uint32_t kStatusPassDoneBit = 1u << 4;
+constexpr uint32_t kStatusPassBusyBit = 1u << 10;
 constexpr uint32_t kInjectArmBit = 1u << 31;
 
 struct Inputs {
@@ -63,6 +73,7 @@ struct Outputs {
     bool init_done = false;
     bool irq_uncorrectable = false;
     bool irq_correctable = false;
+    bool irq_pass = false;
     uint32_t prdata = 0;
     bool pready = false;
     bool pslverr = false;
@@ -74,6 +85,7 @@ struct Decision {
     bool locked = false;
     bool steal_wanted = false;
     bool forced = false;
+    bool scrub_due = false;
 };
 
 // Events summed over the run (edges with rst low), for the harness's own accounting.
@@ -81,6 +93,8 @@ struct Tally {
     uint64_t ce_lanes = 0;
     uint64_t ue_lanes = 0;
     uint64_t passes = 0;
+    uint64_t pass_ends = 0;
+    uint64_t restarts = 0;
     uint64_t wb_done = 0;
     uint64_t wb_dropped = 0;
     uint64_t scrub_reads = 0;
@@ -102,11 +116,17 @@ struct State {
     uint32_t starve = 0;
     bool init_active = false;
     uint32_t init_addr = 0;
+    bool restart = false;
+    bool pass_active = false;
     // Registers.
     bool scrub_en = true;
     bool wb_en = true;
     bool ue_irq_en = true;
     bool ce_irq_en = true;
+    bool one_pass = false;
+    bool pass_irq_en = false;
+    uint32_t scrub_start = 0;
+    uint32_t scrub_end = 0;   // N-1 after reset
     uint32_t interval = 0;
     uint32_t force_after = 255;
     uint32_t ce_threshold = 0;
@@ -114,6 +134,7 @@ struct State {
     bool st_ce = false;
     bool st_thr = false;
     bool st_pass = false;
+    bool st_pass_done = false;
     uint32_t ce_count = 0;
     uint32_t ue_count = 0;
     uint32_t pass_count = 0;
@@ -128,6 +149,7 @@ struct State {
     bool pslverr = false;
     bool irq_ue = false;
     bool irq_ce = false;
+    bool irq_pass = false;
 };
 
 class Model {
@@ -152,6 +174,8 @@ public:
     int last_ce_lanes = 0;
     int last_ue_lanes = 0;
     bool last_pass = false;
+    bool last_pass_end = false;
+    bool last_restart = false;
     bool last_wb_done = false;
     int last_wb_dropped = 0;
 

@@ -125,18 +125,19 @@ bool regs_identity() {
         uint32_t addr;
         uint32_t value;
     };
-    const Reset resets[] = {{kRegId, 0x4B530001u}, {kRegConfig, config_value}, {kRegCtrl, 0xF},
+    const Reset resets[] = {{kRegId, 0x4B530100u}, {kRegConfig, config_value}, {kRegCtrl, 0xF},
                             {kRegTiming, 0x00FF0000u}, {kRegCeThreshold, 0}, {kRegStatus, init << 8},
                             {kRegCeCount, 0}, {kRegUeCount, 0}, {kRegCeAddr, 0}, {kRegCeInfo, 0},
                             {kRegUeAddr, 0}, {kRegUeInfo, 0}, {kRegPassCount, 0}, {kRegScrubAddr, 0},
-                            {kRegWbDone, 0}, {kRegWbDropped, 0}, {kRegInject, 0}};
+                            {kRegWbDone, 0}, {kRegWbDropped, 0}, {kRegInject, 0},
+                            {kRegScrubStart, 0}, {kRegScrubEnd, words() - 1}};
     int checked = 0;
     for (const Reset& reg : resets) {
         if (!expect_reg(bench, reg.addr, reg.value, "reset value")) return false;
         ++checked;
     }
     // paddr[1:0] are ignored.
-    if (!expect_reg(bench, kRegId | 3, 0x4B530001u, "ID with address bits 1..0 set")) return false;
+    if (!expect_reg(bench, kRegId | 3, 0x4B530100u, "ID with address bits 1..0 set")) return false;
     // Read-only registers ignore writes.
     for (uint32_t addr : {kRegId, kRegConfig, kRegCeAddr, kRegCeInfo, kRegUeAddr, kRegUeInfo, kRegScrubAddr}) {
         uint32_t before = 0;
@@ -152,7 +153,12 @@ bool regs_identity() {
         uint32_t write;
         uint32_t read;
     };
-    const Rw rws[] = {{kRegCtrl, 0xFFFFFEFFu, 0xF}, {kRegCtrl, 0x0, 0x0}, {kRegCtrl, 0x5, 0x5},
+    // CTRL: INIT (bit 8) and PASS_START (bit 9) are commands and read 0; an all-ones write
+    // without INIT is also a pass command, so it is followed by a write that leaves one-pass mode.
+    const Rw rws[] = {{kRegCtrl, 0xFFFFFEFFu, 0x3F}, {kRegCtrl, 0x0, 0x0}, {kRegCtrl, 0x5, 0x5},
+                      {kRegCtrl, 0x30, 0x30}, {kRegCtrl, 0x0, 0x0},
+                      {kRegScrubStart, 0xFFFFFFFFu, words() - 1}, {kRegScrubStart, 0x3, 0x3},
+                      {kRegScrubEnd, 0xFFFF0000u, 0x0}, {kRegScrubEnd, 0xFFFFFFFFu, words() - 1},
                       {kRegTiming, 0xFFFFFFFFu, 0xFFFFFFFFu}, {kRegTiming, 0x00030002u, 0x00030002u},
                       {kRegCeThreshold, 0xFFFFFFFFu, 0xFFFF}, {kRegCeThreshold, 0x1234, 0x1234},
                       {kRegInject, 0x7FFFFFFFu, 0x00031FFFu}, {kRegInject, 0x0, 0x0}};
@@ -164,7 +170,7 @@ bool regs_identity() {
     if (!bench.apb_write(kRegCtrl, 0xF)) return false;
     // Unmapped offsets: PSLVERR, read data zero, writes without effect.
     int unmapped = 0;
-    for (uint32_t addr : {0x044u, 0x048u, 0x080u, 0x100u, 0x800u, 0xFFCu}) {
+    for (uint32_t addr : {0x04Cu, 0x050u, 0x080u, 0x100u, 0x800u, 0xFFCu}) {
         uint32_t value = 1;
         bool err = false;
         if (!bench.apb_read(addr, value, &err)) return false;
@@ -175,7 +181,7 @@ bool regs_identity() {
     }
     if (!expect_reg(bench, kRegCtrl, 0xF, "CTRL after unmapped writes")) return false;
     if (!expect_reg(bench, kRegTiming, 0x00030002u, "TIMING after unmapped writes")) return false;
-    figure("registers at their reset value and field width", checked, "checks", checked == 26);
+    figure("registers at their reset value and field width", checked, "checks", checked == 34);
     figure("unmapped offsets answered with PSLVERR", unmapped, "of 6", unmapped == 6);
     return true;
 }

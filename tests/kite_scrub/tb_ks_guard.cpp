@@ -236,6 +236,7 @@ public:
             field("init_done", sexp.init_done, top_->init_done);
             field("irq_uncorrectable", sexp.irq_uncorrectable, top_->irq_uncorrectable);
             field("irq_correctable", sexp.irq_correctable, top_->irq_correctable);
+            field("irq_pass", sexp.irq_pass, top_->irq_pass);
             field("s_apb_prdata", sexp.prdata, top_->s_apb_prdata);
             field("s_apb_pready", sexp.pready, top_->s_apb_pready);
             field("s_apb_pslverr", sexp.pslverr, top_->s_apb_pslverr);
