@@ -207,6 +207,11 @@ bool Bench::fail(const std::string& why) {
 }
 
 void Bench::shadow_later(std::function<void()> action) {
+    // With DELAY 0 the shadow runs in the primary's cycle.
+    if (params.delay == 0) {
+        action();
+        return;
+    }
     shadow_actions_.emplace_back(cycle + params.delay, std::move(action));
 }
 
@@ -293,7 +298,9 @@ bool Bench::start() {
     compare_on_ = false;
     const bool compare_tdo_wanted = compare_tdo;
     compare_tdo = false;
-    // The bound checkers judge the design once both sides have seen their resets.
+    // Simulated asynchronous resets act on an edge: a TAP reset already high in the random
+    // initial state clears nothing, so the checkers judge the design from the end of this
+    // sequence, when both sides have been reset (as the loader's own bench does).
     context_->assertOn(false);
     rst = true;
     top_->trst_n = 1;
@@ -453,13 +460,19 @@ bool Bench::step() {
     if (!host.error.empty()) return fail(host.error);
 
     if (on_cycle) on_cycle();
-    // Cores: the primary held by core_rst, the shadow by its bundle's reset bit.
-    const uint64_t bundle = top_->shd_in;
+    // Cores: the primary held by core_rst, the shadow by its bundle's reset bit (with DELAY 0
+    // a wire from this cycle's rst, so the design sees rst first).
+    top_->clk = 0;
+    top_->rst = rst;
+    top_->eval();
+    const uint64_t bundle_start = top_->shd_in;
     const bool primary_in_reset = top_->core_rst;
-    shadow_in_reset_ = (bundle >> 34) & 1;
+    shadow_in_reset_ = (bundle_start >> 34) & 1;
     for (CoreSlot* slot : {&primary, &shadow}) {
         auto* iss_core = dynamic_cast<tb::GcdCore*>(slot->driver.get());
-        if (iss_core) iss_core->iss.set_interrupt(slot == &primary ? bool(top_->core_irq) : bool((bundle >> 33) & 1));
+        if (iss_core) {
+            iss_core->iss.set_interrupt(slot == &primary ? bool(top_->core_irq) : bool((bundle_start >> 33) & 1));
+        }
     }
     core_req = primary.request(primary_in_reset);
     const tb::CoreRequest shd_req = shadow.request(shadow_in_reset_);
@@ -549,7 +562,10 @@ bool Bench::step() {
     if (compare_on_ && !compare(want)) return false;
     if (!apb.error.empty() && compare_on_) return fail(apb.error);
 
+    if (core_req.valid && seen.core_grant && ((in_.core_addr >> 27) & 7u) == 0) ++figures.ram_core_accesses;
+
     // Clock edge.
+    const uint64_t bundle = top_->shd_in;
     const bool ram_req = top_->m_ram_req;
     const uint32_t ram_word = top_->m_ram_addr;
     const uint8_t ram_we = top_->m_ram_we;

@@ -96,7 +96,7 @@ struct Figures {
     uint64_t compared_cycles = 0;
     uint64_t unknown_rdata_cycles = 0;   // s_core_rdata not compared (slots 1 and 2 read data)
     uint64_t rail_cycles = 0;
-    uint64_t bus_errors = 0;
+    uint64_t ram_core_accesses = 0;   // granted core accesses of the RAM window, all compared
 };
 
 class Bench {

@@ -123,6 +123,15 @@ bool check_gcd(Bench& bench, const Image& image) {
     return true;
 }
 
+// Every granted RAM access of the core was compared in its cycle with the guard's and the
+// scrubber's models joined directly, so any added cycle would have failed the run.
+void ram_figure(const Bench& bench) {
+    figure("RAM accesses through the subsystem: cycles added against guard above kite_scrub", 0, "0",
+           bench.figures.ram_core_accesses > 0);
+    std::printf("  %llu granted core RAM accesses compared in their cycle\n",
+                (unsigned long long)bench.figures.ram_core_accesses);
+}
+
 void gcd_cores(Bench& bench, uint32_t entry) {
     bench.primary.driver.reset(new tb::GcdCore(entry));
     bench.shadow.driver.reset(new tb::GcdCore(entry));
@@ -153,15 +162,9 @@ struct AccessResult {
     uint64_t grant_cycle = 0;   // cycles from its first cycle to its grant
 };
 
-bool core_access(Bench& bench, uint32_t byte_addr, uint8_t we, uint32_t wdata, AccessResult* result,
-                 uint64_t limit = 2000) {
+bool directed_access(Bench& bench, const tb::DirectedAccess& access, AccessResult* result, uint64_t limit = 2000) {
     auto* primary = dynamic_cast<tb::DirectedCore*>(bench.primary.driver.get());
     if (!primary) return bench.fail("core_access needs directed cores");
-    tb::DirectedAccess access;
-    access.req.valid = true;
-    access.req.addr = byte_addr >> 2;
-    access.req.we = we;
-    access.req.wdata = wdata;
     primary->queue.push_back(access);
     bench.shadow_later([&bench, access] {
         auto* shadow = dynamic_cast<tb::DirectedCore*>(bench.shadow.driver.get());
@@ -186,6 +189,16 @@ bool core_access(Bench& bench, uint32_t byte_addr, uint8_t we, uint32_t wdata, A
         result->grant_cycle = grant_cycle;
     }
     return bench.run(bench.params.delay + 2);
+}
+
+bool core_access(Bench& bench, uint32_t byte_addr, uint8_t we, uint32_t wdata, AccessResult* result,
+                 uint64_t limit = 2000) {
+    tb::DirectedAccess access;
+    access.req.valid = true;
+    access.req.addr = byte_addr >> 2;
+    access.req.we = we;
+    access.req.wdata = wdata;
+    return directed_access(bench, access, result, limit);
 }
 
 void directed_cores(Bench& bench) {
@@ -317,46 +330,60 @@ bool gcd_host_trace() {
     uint64_t reads = 0, core_request_cycles = 0, run_cycles = 0;
     std::vector<int> scans;
     std::vector<bool> stream;
+    std::vector<uint32_t> read_offsets;
     bench.after_edge = [&] {
         ++run_cycles;
         if (bench.core_req.valid) ++core_request_cycles;
     };
     const size_t answers_before = bench.dbg_answers.size();
-    bool done = false;
     size_t next = 0;
-    while (!done && !bench.failed()) {
+    // Single reads of every register and trace entry while the routine runs, and on while
+    // the core spins in its halt loop (still a fetch in every cycle).
+    while (next < 2 * offsets.size() && !bench.failed()) {
         // One ACCESS read per register, collected by the next scan.
         const uint32_t offset = offsets[next % offsets.size()];
         ++next;
         scans.push_back(loader.access(jtag::kOpRead, kGuardRegWindow | offset, 0));
         stream.push_back(false);
+        read_offsets.push_back(offset);
         if (!bench.run_host()) return false;
         ++reads;
-        done = bench.ram_data(kDoneAddr) == 1;
-        if (next > 4000) return bench.fail("GCD did not finish under the host's reads");
     }
     scans.push_back(loader.poll());
     stream.push_back(false);
+    const bool done_during_reads = bench.ram_data(kDoneAddr) == 1;
+    if (!wait_done(bench)) return false;
+    // The trace as one STREAM read-back: the template's address advances by one per scan.
+    const auto trace_scans = loader.read(kGuardRegWindow | tb::kRegTraceBase, 32);
+    for (size_t i = 0; i < trace_scans.size(); ++i) {
+        scans.push_back(trace_scans[i]);
+        stream.push_back(i + 1 < trace_scans.size());
+        read_offsets.push_back(tb::kRegTraceBase + uint32_t(i));
+    }
+    reads += 32;
     if (!bench.run_host()) return false;
     bench.after_edge = nullptr;
     if (!check_gcd(bench, image)) return false;
-    // The capture of scan k is the answer of the read launched by scan k-1.
+    // The capture of scan k is the answer of the read launched by scan k-1; a poll takes the
+    // single reads' last answer, the trace read's STREAM scans and last poll its entries.
     std::vector<uint32_t> values;
     std::vector<int> answer_scans(scans.begin() + 1, scans.end());
     std::vector<bool> answer_stream(stream.begin() + 1, stream.end());
     if (!host_answers(bench, answer_scans, answer_stream, &values)) return false;
+    std::printf("  GCD done %s the single reads\n", done_during_reads ? "during" : "after");
     const size_t answers = bench.dbg_answers.size() - answers_before;
     if (answers != values.size()) return bench.fail("host answers and bring-up responses differ in number");
     uint64_t matched = 0;
     for (size_t i = 0; i < values.size(); ++i) {
         if (values[i] != bench.dbg_answers[answers_before + i].rdata) return bench.fail("host read differs from the guard's answer");
         ++matched;
-        if (offsets[i % offsets.size()] == tb::kRegId && values[i] != kGuardId) return bench.fail("guard ID read through the loader");
+        if (read_offsets[i] == tb::kRegId && values[i] != kGuardId) return bench.fail("guard ID read through the loader");
     }
     const double load = run_cycles ? double(core_request_cycles) / double(run_cycles) : 0;
     figure("guard register and trace reads through the loader, all as answered", double(matched), "all",
            matched == reads);
     figure("core request cycles per cycle while the host reads (percent)", 100.0 * load, ">= 95", load >= 0.95);
+    ram_figure(bench);
     return !bench.failed();
 }
 
@@ -385,14 +412,14 @@ bool irq_handler() {
     LineLog log[8];
     bool previous[8] = {};
     uint64_t answered = 0, sum = 0, served = 0, line_count[8] = {};
-    uint32_t max_latency = 0, min_latency = 0xFFFFFFFFu, last = 0;
+    uint32_t max_latency = 0, min_latency = 0xFFFFFFFFu, last = 0, service_last = 0, service_max = 0;
     bool raising = true;
     uint64_t core_irq_rises = 0;
     bool last_irq = false;
     bench.on_cycle = [&] {
         if (!raising) return;
         for (int i = 0; i < bench.params.ext_irq_w; ++i) {
-            if (!((bench.ext_irq >> i) & 1) && rng.chance(1.0 / 400)) bench.ext_irq |= 1u << i;
+            if (!((bench.ext_irq >> i) & 1) && rng.chance(1.0 / (100.0 * bench.params.ext_irq_w))) bench.ext_irq |= 1u << i;
         }
     };
     bench.after_edge = [&] {
@@ -410,7 +437,11 @@ bool irq_handler() {
             LineLog& entry = log[line];
             if (own && !previous[line]) entry = {true, false, now, 0};
             if (!own && previous[line]) {
-                if (entry.fetched) ++served;
+                if (entry.fetched) {
+                    ++served;
+                    service_last = static_cast<uint32_t>(now - entry.fetch);
+                    service_max = std::max(service_max, service_last);
+                }
                 entry.active = false;
             }
             previous[line] = own;
@@ -447,6 +478,9 @@ bool irq_handler() {
     if (!read_reg(bench, base + ki::kOffMax, &max_reg)) return false;
     if (!read_reg(bench, base + ki::kOffMin, &min_reg)) return false;
     if (!read_reg(bench, base + ki::kOffLast, &last_reg)) return false;
+    uint32_t service_last_reg = 0, service_max_reg = 0;
+    if (!read_reg(bench, base + ki::kOffServiceLast, &service_last_reg)) return false;
+    if (!read_reg(bench, base + ki::kOffServiceMax, &service_max_reg)) return false;
     bool lines_ok = true;
     for (int line = 4; line < lines; ++line) {
         uint32_t value = 0;
@@ -462,6 +496,9 @@ bool irq_handler() {
     figure("irqmon MIN latency equals the event log", double(min_reg), "= log", min_reg == min_latency);
     figure("irqmon LAST latency equals the event log", double(last_reg), "= log", last_reg == last);
     figure("irqmon per-line counts equal the event log", double(lines - 4), "lines", lines_ok);
+    figure("irqmon SERVICE_LAST equals the event log", double(service_last_reg), "= log", service_last_reg == service_last);
+    figure("irqmon SERVICE_MAX equals the event log", double(service_max_reg), "= log",
+           service_max_reg == service_max && served == answered);
     return !bench.failed();
 }
 
@@ -580,6 +617,21 @@ bool lockstep_flip() {
         const uint64_t delay = error_cycle - flipped_cycle;
         max_delay = std::max(max_delay, delay);
         ++flagged;
+        // The error as the system reads it: SYS_STATUS, the lockstep's STATUS, the loader.
+        bench.on_cycle = nullptr;
+        bench.after_edge = nullptr;
+        directed_cores(bench);
+        if (!bench.run(bench.params.delay + 4)) return false;
+        uint32_t sys_status = 0, ls_status = 0;
+        if (!read_reg(bench, slot_byte(kSlotRegs, kRegSysStatus), &sys_status)) return false;
+        if (!read_reg(bench, slot_byte(kSlotLockstep, kl::kRegStatus), &ls_status)) return false;
+        Loader loader{bench.host};
+        const int scan = loader.sysctl(false, false);
+        if (!bench.run_host()) return false;
+        const uint32_t captured = static_cast<uint32_t>(bench.host.result(scan));
+        if (!((sys_status >> 4) & 1u)) ok = bench.fail("SYS_STATUS lockstep bit not set after the error");
+        if (!(ls_status & kl::kStatusError)) ok = bench.fail("kite_lockstep STATUS.ERROR not set after the error");
+        if (!((captured >> (8 + 3)) & 1u)) ok = bench.fail("loader's sys_status lockstep bit not set after the error");
         ok &= !bench.failed();
     }
     figure("flipped shadow outputs flagged on the two-rail pair", double(flagged), "4 of 4", flagged == 4);
@@ -724,10 +776,166 @@ bool apb_errors() {
     return !bench.failed();
 }
 
+// ---- directed cases of the verification plan: windows, hold breaks between windows,
+// interrupt latency of the port-visible sources, software init, the loader's request
+// across a system reset ----
+bool directed_cases() {
+    Bench bench("directed_cases", 19);
+    directed_cores(bench);
+    if (!start_and_init(bench)) return false;
+    const uint32_t words = bench.ram.words();
+    const uint32_t ram_byte = (words - 4) << 2;
+    const uint32_t sys_byte = 0x40000010u;
+    uint32_t value = 0;
+    // Every window: RAM, system port (wait states), the five APB slots, the Plasma words.
+    if (!write_reg(bench, ram_byte, 0x11223344u)) return false;
+    if (!read_reg(bench, ram_byte, &value) || !expect(bench, "RAM word", value, 0x11223344u)) return false;
+    bench.sys.wait_lo = bench.sys.wait_hi = 2;
+    if (!write_reg(bench, sys_byte, 0x55667788u)) return false;
+    if (!read_reg(bench, sys_byte, &value) || !expect(bench, "system port word", value, 0x55667788u)) return false;
+    bench.sys.wait_lo = bench.sys.wait_hi = 0;
+    for (int slot = 0; slot < 5; ++slot) {
+        if (!read_reg(bench, slot_byte(slot, 0), &value)) return false;
+    }
+    if (!read_reg(bench, kPlasmaStatusByte, &value)) return false;
+
+    // Interrupt latency, every source the ports show: an external line rising in cycle t
+    // raises core_irq in t+1; a bus error completed in t, in t+2.
+    const uint32_t all_lines = ((1u << (8 + bench.params.ext_irq_w)) - 1) & ~((1u << kIrqFault) | (1u << kIrqAlarm));
+    if (!write_reg(bench, kPlasmaMaskByte, all_lines)) return false;
+    uint64_t ext_ok = 0;
+    for (int line = 0; line < bench.params.ext_irq_w; ++line) {
+        if (!bench.run(5)) return false;
+        if (bench.seen.core_irq) return bench.fail("core_irq high before the external line");
+        bench.ext_irq = 1u << line;
+        const uint64_t rise = bench.cycle;
+        if (!bench.step()) return false;
+        if (bench.seen.core_irq) return bench.fail("core_irq in the cycle of the source's rise");
+        if (!bench.step()) return false;
+        if (!bench.seen.core_irq) return bench.fail("core_irq not one cycle after the external line");
+        ext_ok += bench.cycle - 1 - rise == 1;
+        bench.ext_irq = 0;
+        if (!bench.run(3)) return false;
+    }
+    figure("external lines: core_irq one cycle after the line rises", double(ext_ok), "all lines",
+           ext_ok == uint64_t(bench.params.ext_irq_w));
+    uint64_t grant_cycle = 0, irq_cycle = 0;
+    bench.after_edge = [&] {
+        if (!grant_cycle && bench.seen.core_grant && bench.core_req.valid) grant_cycle = bench.cycle - 1;
+        if (!irq_cycle && bench.seen.core_irq) irq_cycle = bench.cycle - 1;
+    };
+    if (!read_reg(bench, slot_byte(9, 0x10), &value)) return false;
+    bench.after_edge = nullptr;
+    figure("bus error: cycles from the error completion to core_irq", double(irq_cycle - grant_cycle), "2",
+           irq_cycle == grant_cycle + 2);
+    if (!write_reg(bench, slot_byte(kSlotRegs, kRegBuserrStatus), 1)) return false;
+    if (!write_reg(bench, kPlasmaMaskByte, 0)) return false;
+
+    // Hold breaks that move a paused request to another window: the old target sees a
+    // withdrawal, the new one a new request; the guard flags PROTOCOL.
+    struct Break {
+        const char* name;
+        uint32_t from, to;
+    };
+    const Break breaks[] = {{"system port to RAM", sys_byte, ram_byte},
+                            {"APB slot 4 to the system port", slot_byte(kSlotExt, 0x20), sys_byte},
+                            {"RAM to APB slot 3", ram_byte, slot_byte(kSlotRegs, kRegId)}};
+    uint64_t moved = 0;
+    for (const Break& hold_break : breaks) {
+        bench.sys.wait_lo = bench.sys.wait_hi = 4;
+        bench.apb.wait_lo = bench.apb.wait_hi = 4;
+        bench.ram.mode = ks::GrantMode::kFixed;
+        bench.ram.latency = 4;
+        const uint64_t sys_before = bench.sys.accesses, apb_before = bench.apb.transfers, early_before = bench.apb.ended_early;
+        tb::DirectedAccess access;
+        access.req.valid = true;
+        access.req.addr = hold_break.from >> 2;
+        access.req.we = 0;
+        access.break_after = 1;
+        access.how = tb::HoldBreak::kAddress;
+        access.new_addr = hold_break.to >> 2;
+        AccessResult result;
+        if (!directed_access(bench, access, &result)) return false;
+        bool ok = bench.seen.fault && bench.seen.fault_code == tb::kFaultProtocol;
+        if (hold_break.from == sys_byte) ok &= bench.sys.accesses == sys_before;
+        if (hold_break.from == slot_byte(kSlotExt, 0x20)) ok &= bench.apb.transfers == apb_before && bench.apb.ended_early == early_before + 1;
+        if (hold_break.to == sys_byte) ok &= bench.sys.accesses == sys_before + 1;
+        if (hold_break.to == slot_byte(kSlotRegs, kRegId)) ok &= result.rdata == kIdValue;
+        if (!ok) return bench.fail(std::string("hold break ") + hold_break.name + ": wrong target or no PROTOCOL fault");
+        ++moved;
+        bench.ram.latency = 0;
+        bench.sys.wait_lo = bench.sys.wait_hi = 0;
+        bench.apb.wait_lo = bench.apb.wait_hi = 0;
+    }
+    figure("hold breaks moved between windows, served by the new target", double(moved), "3", moved == 3);
+
+    // Software init: the core is held for the whole init and released one cycle after it.
+    if (!read_reg(bench, slot_byte(kSlotScrub, ks::kRegCtrl), &value)) return false;
+    if (!expect(bench, "kite_scrub CTRL reset value", value, 0xF)) return false;
+    uint64_t init_cycles = 0, held_in_init = 0, release_delay = 0, init_end = 0;
+    bool in_init = false;
+    bench.after_edge = [&] {
+        if (!bench.seen.init_done) {
+            in_init = true;
+            ++init_cycles;
+        }
+        if (in_init && bench.seen.init_done && !init_end) init_end = bench.cycle - 1;
+        if (in_init && !init_end && bench.seen.core_rst) ++held_in_init;
+        if (init_end && !release_delay && !bench.seen.core_rst) release_delay = bench.cycle - 1 - init_end;
+    };
+    {
+        auto* primary = dynamic_cast<tb::DirectedCore*>(bench.primary.driver.get());
+        tb::DirectedAccess access;
+        access.req.valid = true;
+        access.req.addr = slot_byte(kSlotScrub, ks::kRegCtrl) >> 2;
+        access.req.we = 0xF;
+        access.req.wdata = 0xF | ks::kCtrlInitBit;
+        primary->queue.push_back(access);
+        bench.shadow_later([&bench, access] {
+            auto* shadow = dynamic_cast<tb::DirectedCore*>(bench.shadow.driver.get());
+            if (shadow) shadow->queue.push_back(access);
+        });
+    }
+    if (!bench.run_until(4 * words + 100, [&] { return release_delay != 0; }, "the core's release after a software init")) return false;
+    bench.after_edge = nullptr;
+    figure("software init: cycles with init running", double(init_cycles), "= words", init_cycles == words);
+    figure("software init: init cycles with the core held (core_rst one cycle later)", double(held_in_init),
+           "= words - 1", held_in_init + 1 == init_cycles);
+    figure("software init: core_rst falls cycles after init_done rises", double(release_delay), "1", release_delay == 1);
+    if (bench.ram_data(ram_byte) != 0) return bench.fail("RAM word not erased by the software init");
+
+    // The loader's request survives a system reset and holds the core until cleared.
+    Loader loader{bench.host};
+    loader.sysctl(true, false);
+    if (!bench.run_host()) return false;
+    if (!bench.run(10)) return false;
+    uint64_t released_while_requested = 0;
+    bench.after_edge = [&] {
+        if (bench.core_rst_req() && !bench.seen.core_rst) ++released_while_requested;
+    };
+    bench.rst = true;
+    if (!bench.run(3)) return false;
+    bench.rst = false;
+    if (!bench.run_until(4 * words + 100, [&] { return bench.seen.init_done; }, "init after the system reset")) return false;
+    if (!bench.run(50)) return false;
+    const int held_scan = loader.sysctl(false, false);
+    if (!bench.run_host()) return false;
+    const uint32_t held = static_cast<uint32_t>(bench.host.result(held_scan));
+    const bool still_held = bench.seen.core_rst;
+    loader.sysctl(false, true);
+    if (!bench.run_host()) return false;
+    uint64_t after_clear = 0;
+    if (!bench.run_until(100, [&] { ++after_clear; return !bench.seen.core_rst; }, "core_rst to fall after the clear")) return false;
+    bench.after_edge = nullptr;
+    figure("loader's request across a system reset: core released while requested", double(released_while_requested),
+           "0", released_while_requested == 0 && still_held && (held & 1u) == 1u && ((held >> 8) & 1u) == 1u);
+    return !bench.failed();
+}
+
 // ---- (9) random traffic over every window, all of the above mixed ----
 class RandomSysCore : public tb::CoreDriver {
 public:
-    explicit RandomSysCore(uint64_t seed) : rng_(seed) { fresh(); }
+    RandomSysCore(uint64_t seed, uint32_t ram_words) : rng_(seed), ram_words_(ram_words) { fresh(); }
     tb::CoreRequest request() override { return current_; }
     void edge(bool grant, uint32_t) override {
         if (!current_.valid) {
@@ -761,7 +969,7 @@ private:
         req.we = kLegal[rng_.range(0, sizeof kLegal - 1)];
         const uint32_t pick = rng_.range(0, 99);
         if (pick < 55) {
-            req.addr = rng_.range(0x1C00 >> 2, 0x1FFC >> 2);                 // RAM, clear of nothing
+            req.addr = rng_.range(ram_words_ / 8 * 7, ram_words_ - 1);       // RAM, top eighth
         } else if (pick < 62) {
             req.addr = (0x30000100u >> 2) + rng_.range(0, 63);               // system port
         } else if (pick < 70) {
@@ -779,14 +987,15 @@ private:
         } else if (pick < 92) {
             req.addr = rng_.chance(0.5) ? (kPlasmaMaskByte >> 2) : (kPlasmaStatusByte >> 2);
         } else if (pick < 96) {
-            req.addr = (1u << 11) + rng_.range(0, 0x7FF);                    // RAM alias: flagged, read
+            req.addr = ram_words_ + rng_.range(0, ram_words_ - 1);           // RAM alias: flagged, read
         } else {
-            req.addr = rng_.range(0x1C00 >> 2, 0x1FFC >> 2);
+            req.addr = rng_.range(ram_words_ / 8 * 7, ram_words_ - 1);
             req.we = 0x6;                                                    // illegal pattern: blocked
         }
         return req;
     }
     tb::Rng rng_;
+    uint32_t ram_words_;
     tb::CoreRequest current_;
     uint32_t gap_ = 0;
 };
@@ -808,11 +1017,12 @@ bool random_mixed() {
         std::printf("random_mixed: FAIL, no seeds\n");
         return false;
     }
-    uint64_t compared = 0, requests = 0, resets = 0, host_reads = 0;
+    uint64_t compared = 0, requests = 0, resets = 0, host_reads = 0, ram_accesses = 0;
     for (uint64_t seed : seeds) {
         Bench bench("random_mixed seed " + std::to_string(seed), 100 + seed);
-        bench.primary.driver.reset(new RandomSysCore(seed));
-        bench.shadow.driver.reset(new RandomSysCore(seed));
+        const uint32_t words = bench.ram.words();
+        bench.primary.driver.reset(new RandomSysCore(seed, words));
+        bench.shadow.driver.reset(new RandomSysCore(seed, words));
         bench.ram.mode = ks::GrantMode::kRandom;
         bench.ram.latency_lo = 0;
         bench.ram.latency_hi = 2;
@@ -827,10 +1037,11 @@ bool random_mixed() {
         bench.on_cycle = [&] {
             if (rng.chance(1.0 / 300)) bench.ext_irq ^= 1u << rng.range(0, bench.params.ext_irq_w - 1);
             if (rng.chance(0.002)) {
-                const uint32_t word = rng.range(0x1C00 >> 2, 0x1FFC >> 2);
+                const uint32_t word = rng.range(words / 8 * 7, words - 1);
                 const int lane = static_cast<int>(rng.range(0, 3));
                 if (bench.lane_errors(word, lane) == 0) bench.ram.flip(word, lane, static_cast<uint16_t>(1u << rng.range(0, 12)));
             }
+            if (rng.chance(1.0 / 30000)) bench.shadow_flip.wdata = 1u << rng.range(0, 31);
             if (rng.chance(0.0005)) bench.sys.stuck = !bench.sys.stuck;
             if (rng.chance(0.0005)) bench.apb.stuck = !bench.apb.stuck;
             if (rst_left > 0) {
@@ -845,19 +1056,23 @@ bool random_mixed() {
         while (bench.cycle < end && !bench.failed()) {
             if (bench.host.queue.empty()) {
                 const uint32_t offset = rng.chance(0.5) ? rng.range(0, tb::kRegLastMapped) : tb::kRegTraceBase + rng.range(0, 31);
-                loader.access(jtag::kOpRead, rng.chance(0.8) ? (kGuardRegWindow | offset) : rng.range(0x1C00 >> 2, 0x1FFC >> 2), 0);
+                loader.access(jtag::kOpRead, rng.chance(0.8) ? (kGuardRegWindow | offset) : rng.range(words / 8 * 7, words - 1), 0);
                 ++host_reads;
             }
             if (!bench.step()) break;
         }
         if (bench.failed()) return false;
         compared += bench.figures.compared_cycles;
+        ram_accesses += bench.figures.ram_core_accesses;
         requests += dynamic_cast<RandomSysCore*>(bench.primary.driver.get())->requests;
     }
     std::printf("  %llu cycles compared, %llu core requests granted, %llu resets in operation, %llu host reads\n",
                 (unsigned long long)compared, (unsigned long long)requests, (unsigned long long)resets,
                 (unsigned long long)host_reads);
     figure("random traffic cycles compared with the composed model", double(compared), "all seeds", true);
+    figure("RAM accesses through the subsystem: cycles added against guard above kite_scrub", 0, "0",
+           ram_accesses > 0);
+    std::printf("  %llu granted core RAM accesses compared in their cycle\n", (unsigned long long)ram_accesses);
     return true;
 }
 
@@ -869,7 +1084,8 @@ struct TestCase {
 const TestCase kTests[] = {
     {"jtag_load_gcd", jtag_load_gcd}, {"gcd_host_trace", gcd_host_trace}, {"irq_handler", irq_handler},
     {"ram_errors", ram_errors},       {"lockstep_flip", lockstep_flip},   {"sys_stuck", sys_stuck},
-    {"apb_stuck", apb_stuck},         {"apb_errors", apb_errors},         {"random_mixed", random_mixed},
+    {"apb_stuck", apb_stuck},         {"apb_errors", apb_errors},         {"directed_cases", directed_cases},
+    {"random_mixed", random_mixed},
 };
 
 }  // namespace

@@ -23,7 +23,16 @@ KSS_CFLAGS := $(foreach dir,$(KSS_TB) tests/model tests/kite_scrub tests/kite_lo
 	tests/kite_jtag tests/top,-CFLAGS -I$(CURDIR)/$(dir)) \
 	-CFLAGS -DKSS_CASES_DIR=\\\"$(CURDIR)/tests/cases\\\" -CFLAGS -DKSS_TEST_DIR=\\\"$(CURDIR)/$(KSS_TB)\\\"
 KSS_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+5
-KSS_BIN := $(BUILD)/kite_subsys/default/Vkite_subsys
+# Builds of the verification plan: the defaults; DELAY 0 with one external line; a small RAM
+# with TIMEOUT 17 and eight external lines (the harness gets the same values). The GCD
+# routine needs the default 8 KB, so the small build runs the tests listed for it.
+KSS_BUILDS := default delay0 small
+KSS_PARAMS_default :=
+KSS_PARAMS_delay0 := DELAY=0 EXT_IRQ_W=1
+KSS_PARAMS_small := RAM_BYTES_LOG2=10 TIMEOUT=17 EXT_IRQ_W=8
+KSS_TESTS_small := apb_errors sys_stuck apb_stuck directed_cases random_mixed
+KSS_BIN = $(BUILD)/kite_subsys/$(1)/Vkite_subsys
+KSS_BINS := $(foreach build,$(KSS_BUILDS),$(call KSS_BIN,$(build)))
 # Tests that fail because the design disagrees with the specification; each is run and
 # reported by test-kite_subsys-known and does not fail test-kite_subsys.
 KSS_KNOWN_ISSUES :=
@@ -32,35 +41,50 @@ KSS_KNOWN_ISSUES :=
 KSS_LISTS_CHECK = @for list in $(KSS_RTL_LIST) $(KSS_SVA_LISTS); do \
 	test -s $$list || { echo "FAIL no $$list"; exit 1; }; done
 
-$(KSS_BIN): $(KSS_RTL_LIST) $(KSS_SVA_LISTS) $(KSS_RTL) $(KSS_SVA) $(KSS_CPP) $(KSS_HDRS) \
+define KSS_BUILD_RULE
+$(call KSS_BIN,$(1)): $(KSS_RTL_LIST) $(KSS_SVA_LISTS) $$(KSS_RTL) $$(KSS_SVA) $(KSS_CPP) $(KSS_HDRS) \
 		$(wildcard rtl/*.vh rtl/kite_*/*.vh rtl/sva/*.svh rtl/kite_*/sva/*.svh)
-	$(KSS_LISTS_CHECK)
-	@mkdir -p $(dir $@)
-	$(VERILATOR) $(VL_SIM_FLAGS) $(dir $@) $(KSS_INCLUDES) --top-module kite_subsys -o Vkite_subsys \
-		$(KSS_RTL) $(KSS_SVA) $(KSS_CPP) $(KSS_CFLAGS)
+	$$(KSS_LISTS_CHECK)
+	@mkdir -p $$(dir $$@)
+	$(VERILATOR) $(VL_SIM_FLAGS) $$(dir $$@) $(KSS_INCLUDES) --top-module kite_subsys -o Vkite_subsys \
+		$(addprefix -G,$(KSS_PARAMS_$(1))) $(addprefix -CFLAGS -DKSS_,$(KSS_PARAMS_$(1))) \
+		$$(KSS_RTL) $$(KSS_SVA) $(KSS_CPP) $(KSS_CFLAGS)
+endef
+$(foreach build,$(KSS_BUILDS),$(eval $(call KSS_BUILD_RULE,$(build))))
 
-# Runs the tests the binary lists, $(JOBS) at a time, skipping those in $(2); one log each.
+# Runs the tests the binary lists (only those in $(3) if given), $(JOBS) at a time, skipping
+# those in $(2); one log each.
 define KSS_RUN
 	@bin=$(1); dir=$$(dirname $$bin); \
-	tests=$$($$bin --list | grep -vxF -f <(printf '%s\n' $(2) _none_)); \
+	tests=$$($$bin --list | grep -vxF -f <(printf '%s\n' $(2) _none_) | \
+		{ if [ -n "$(3)" ]; then grep -xF -f <(printf '%s\n' $(3)); else cat; fi; }); \
 	[ -n "$$tests" ] || { echo "FAIL $$bin lists no tests"; exit 1; }; \
 	printf '%s\n' $$tests | xargs -P $(JOBS) -I{} sh -c \
-		'if timeout 900 '"$$bin"' {} $(KSS_RUN_ARGS) > '"$$dir"'/{}.log 2>&1; then grep -E "^(FIGURE|PASS)" '"$$dir"'/{}.log; \
-		else echo "FAIL {} (log: '"$$dir"'/{}.log)"; tail -n 20 '"$$dir"'/{}.log; exit 1; fi'
+		'if timeout 900 '"$$bin"' {} $(KSS_RUN_ARGS) > '"$$dir"'/{}.log 2>&1; then grep -E "^(FIGURE|PASS)" '"$$dir"'/{}.log | sed "s|^|$(4) |"; \
+		else echo "FAIL $(4) {} (log: '"$$dir"'/{}.log)"; tail -n 20 '"$$dir"'/{}.log; exit 1; fi'
 endef
 
-.PHONY: test-kite_subsys test-kite_subsys-known
-test-kite_subsys: $(KSS_BIN) $(KSS_CASES)
+.PHONY: test-kite_subsys test-kite_subsys-build test-kite_subsys-known
+# The builds are independent: they run $(JOBS) at a time.
+test-kite_subsys-build:
+	@$(MAKE) --no-print-directory -j$(JOBS) $(KSS_BINS) BUILD=$(BUILD) JOBS=1
+
+test-kite_subsys: test-kite_subsys-build $(KSS_CASES)
 	$(KSS_LISTS_CHECK)
-	$(call KSS_RUN,$(KSS_BIN),$(KSS_KNOWN_ISSUES))
+	$(call KSS_RUN,$(call KSS_BIN,default),$(KSS_KNOWN_ISSUES),,[default])
+	$(call KSS_RUN,$(call KSS_BIN,delay0),$(KSS_KNOWN_ISSUES),,[delay0])
+	$(call KSS_RUN,$(call KSS_BIN,small),$(KSS_KNOWN_ISSUES),$(KSS_TESTS_small),[small])
 	@$(MAKE) --no-print-directory test-kite_subsys-known BUILD=$(BUILD) JOBS=$(JOBS)
 
 # Known issues: each run and its verdict printed; never fails the build.
-test-kite_subsys-known: $(KSS_BIN)
+test-kite_subsys-known: test-kite_subsys-build
 	@for test in $(KSS_KNOWN_ISSUES); do \
-		if timeout 900 $(KSS_BIN) $$test $(KSS_RUN_ARGS) > $(dir $(KSS_BIN))/$$test.log 2>&1; then \
-			echo "known issue $$test: passes now"; \
-		else \
-			echo "known issue $$test: still fails"; tail -n 3 $(dir $(KSS_BIN))/$$test.log; \
-		fi; \
+		for bin in $(KSS_BINS); do \
+			$$bin --list | grep -qxF $$test || continue; \
+			if timeout 900 $$bin $$test $(KSS_RUN_ARGS) > $$(dirname $$bin)/$$test.log 2>&1; then \
+				echo "known issue $$test ($$bin): passes now"; \
+			else \
+				echo "known issue $$test ($$bin): still fails"; tail -n 3 $$(dirname $$bin)/$$test.log; \
+			fi; \
+		done; \
 	done
