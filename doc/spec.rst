@@ -1405,8 +1405,9 @@ structure:
   operand bit, not as a 32-bit select.
 * **Compares as plain gates.** The window and ``PROTECT_TOP`` compares on the
   core path are written as flat sums of products (a bit where the index is 0
-  and the bound 1, every higher bit equal), so synthesis maps them to parallel
-  gates and not to a subtractor's carry chain of adder cells.
+  and the bound 1, with no higher bit where the index is 1 and the bound 0),
+  with no per-bit equality, so synthesis maps them to parallel gates and
+  extracts no adder cells (a subtractor's carry chain) on the core path.
 
 Target: ``s_core_*`` to ``m_mem_we`` at most 5.5 ns at the slow corner in the
 floorplan timing (the stock flow through floorplan on ``flow/config.mk``, then
