@@ -78,8 +78,8 @@ parameter           default  legal range   meaning
                                            core's 32-bit byte map, so no other width is legal
 ``RAM_BYTES_LOG2``  13       4 .. 18       RAM size, to kite_guard and kite_scrub (the scrubber's
                                            range is the narrower)
-``TIMEOUT``         256      guard's       to kite_guard (2 .. 511); a zero-wait APB access is granted in
-                                           its cycle 1, so every legal limit lets it complete
+``TIMEOUT``         256      3 .. 511      to kite_guard; at least 3 because a zero-wait APB access is
+                                           granted in its cycle 2
 ``PROTECT_TOP``     0        guard's       to kite_guard
 ``EXT_IRQ_W``       4        1 .. 8        external interrupt lines
 ``DELAY``           2        0 .. 3        to kite_lockstep (the shadow's delay)
@@ -97,7 +97,7 @@ controller").
 A parameter outside its range stops elaboration. ``kite_subsys`` checks its own
 rules by instantiating a module that does not exist, named after the broken
 rule (``kite_subsys_ADDR_W_out_of_range``,
-``kite_subsys_EXT_IRQ_W_out_of_range``); a value a block refuses stops
+``kite_subsys_TIMEOUT_out_of_range``, ``kite_subsys_EXT_IRQ_W_out_of_range``); a value a block refuses stops
 elaboration in that block with the block's own module name.
 
 Top-level ports
@@ -248,7 +248,7 @@ it is granted or withdrawn:
 * the guard's abort (``m_mem_req`` low in the abort cycle) withdraws it from
   whichever target holds it, in that cycle: kite_scrub drops ``m_ram_req`` in
   the same cycle (its withdrawal rule), the bridge ends its transfer in that
-  cycle (section "APB bridge"), ``m_sys_req`` is low. No grant can be taken
+  cycle, whatever the slot (section "APB bridge"), ``m_sys_req`` is low. No grant can be taken
   (every target's grant term needs its request), so no data phase follows; the
   guard returns zero.
 * a core hold break is forwarded by the guard with enables zero, possibly to
@@ -256,8 +256,9 @@ it is granted or withdrawn:
   with its target, which sees a changed request (kite_scrub forwards it as it
   is; the bridge keeps its transfer, below; the system port sees the change,
   one of the guard's two flagged exceptions). If the address moves to another
-  window, the old target sees a withdrawal in that cycle and the new target a
-  new request (a read). The guard flags PROTOCOL in that cycle.
+  window, the old target sees a withdrawal in that cycle (the bridge completes
+  and discards an ACCESS of slots 0..3, section "APB bridge") and the new
+  target a new request (a read). The guard flags PROTOCOL in that cycle.
 
 After an abort no target is busy: kite_scrub has no master request locked, the
 bridge is idle from the next cycle, ``m_sys_req`` is low in the abort cycle,
@@ -295,45 +296,64 @@ APB bridge (``kss_apb_bridge``)
 One memory-port request becomes one AMBA 3 APB transfer. Five slots share
 ``PENABLE``, ``PWRITE``, ``PADDR`` and ``PWDATA``; each has its own ``PSEL``,
 ``PRDATA``, ``PREADY`` and ``PSLVERR``. The completers of slots 0..3 are the
-blocks' own (zero wait states, ``PREADY`` high); slot 4 is ``m_apb_*``.
+blocks' own (zero wait states, ``PREADY`` high); slot 4 is ``m_apb_*``. The
+bus comes from flops: the request's first cycle only captures it, SETUP is
+its second cycle, so the blocks' register logic never waits for the core
+port's late request and address.
 
-States: IDLE, ACCESS, ERROR. *Still requested* means the bridge request is
-high in this cycle (``m_mem_req & bridge_hit``).
+States: IDLE, SETUP, ACCESS, ERROR. *Still requested* means the bridge
+request is high in this cycle (``m_mem_req & bridge_hit``). *Moved* means
+``m_mem_req`` is high but the address has left the bridge's window (a core
+hold break); *aborted* means ``m_mem_req`` is low (the guard's abort, or an
+idle port).
 
 =======  ======================  ====================================================  ==========
 state    condition               this cycle                                            next
 =======  ======================  ====================================================  ==========
 IDLE     no request              nothing                                               IDLE
-IDLE     request, mapped slot,   SETUP phase: ``PSEL`` of the slot high,               ACCESS
-         read or ``we`` 1111     ``PENABLE`` low, address, direction and data from
-                                 the port; they are captured at the edge
+IDLE     request, mapped slot,   no APB phase; slot, ``PADDR``, direction, data and    SETUP
+         read or ``we`` 1111     address captured at the edge
 IDLE     request, unmapped slot  no APB phase; address, direction and kind captured    ERROR
          or sub-word write
-ACCESS   still requested,        ``PSEL``, ``PENABLE`` high with the captured          ACCESS
-         ``PREADY`` low          address, direction and data
+SETUP    still requested; or     ``PSEL`` of the slot high, ``PENABLE`` low            ACCESS
+         moved, slots 0..3
+SETUP    aborted; or moved on    ``PSEL`` low: no transfer                             IDLE
+         slot 4
+ACCESS   still requested,        ``PSEL``, ``PENABLE`` high                            ACCESS
+         ``PREADY`` low
 ACCESS   still requested,        as above; grant; read data registered (zero for a     IDLE
          ``PREADY`` high         write or with ``PSLVERR``); ``PSLVERR`` is a bus
                                  error (kind PSLVERR)
-ACCESS   not still requested     ``PSEL`` and ``PENABLE`` low: the transfer ends, no   IDLE
-                                 grant, no bus error
+ACCESS   aborted; or moved on    ``PSEL`` and ``PENABLE`` low: the transfer ends, no   IDLE
+         slot 4                  grant, no bus error
+ACCESS   moved, slots 0..3       ``PSEL``, ``PENABLE`` high: the block's completer     IDLE
+                                 answers (its ``PREADY`` is high); no grant, no bus
+                                 error, read data zero: the result is discarded
 ERROR    still requested         grant; read data zero; bus error (kind UNMAPPED or    IDLE
                                  SUBWORD)
 ERROR    not still requested     nothing                                               IDLE
 =======  ======================  ====================================================  ==========
 
-So ``PSEL`` and ``PENABLE`` are the bridge's phase qualified in the same cycle
-by *still requested*: ``PSEL = (IDLE & ok & request) | (ACCESS & still)``,
-``PENABLE = ACCESS & still``. The bridge's grant is
-``ACCESS & still & PREADY | ERROR & still``. The read data of the data phase
-is a register, zero in every other cycle.
+So ``PSEL`` and ``PENABLE`` are the registered phase qualified in the same
+cycle by one gate: for slots 0..3 by ``m_mem_req``, for slot 4 by *still
+requested*: ``PSEL = (SETUP | ACCESS) & on``, ``PENABLE = ACCESS & on``, with
+``on = m_mem_req`` (slots 0..3) or ``m_mem_req & bridge_hit`` (slot 4).
+``PADDR``, ``PWRITE`` and ``PWDATA`` are the captured registers. The bridge's
+grant is ``ACCESS & on & still & PREADY | ERROR & still``. The read data of
+the data phase is a register, zero in every other cycle.
 
 Rules:
 
-* Timing. A zero-wait completer grants in cycle 1 of the request (SETUP in
-  cycle 0, ACCESS in cycle 1), so the core is paused for 1 cycle; each
-  ``PREADY`` wait cycle adds one. An error completion (unmapped slot, sub-word
-  write) also grants in cycle 1. Back to back: a request presented in the
-  cycle after a grant finds the bridge idle and has its SETUP in that cycle.
+* Timing. A zero-wait completer grants in cycle 2 of the request (capture in
+  cycle 0, SETUP in cycle 1, ACCESS in cycle 2), so the core is paused for 2
+  cycles; each ``PREADY`` wait cycle adds one. An error completion (unmapped
+  slot, sub-word write) grants in cycle 1 (1 pause cycle). Back to back: a
+  request presented in the cycle after a grant finds the bridge idle.
+* Guard limit. The guard's TIMEOUT must be at least 3 (the subsystem's
+  parameter check). The guard's run-time limit can be set as low as 2; with
+  limit 2 every APB access is aborted in its ACCESS cycle (the grant would
+  come in cycle 2, the abort cycle), and the blocks' completers then see a
+  SETUP without its ACCESS. Software keeps the limit at 3 or more.
 * Sub-word writes. APB3 has no write strobes, so a write with enables other
   than ``1111`` (a byte or halfword store that the guard passed as legal) is
   not sent: it completes as a bus error of kind SUBWORD, the write is ignored
@@ -349,59 +369,63 @@ Rules:
   A completer therefore never sees a cycle with ``PSEL``, ``PENABLE`` and
   ``PREADY`` high for an aborted request, so by APB3 no transfer took place:
   an aborted write reaches no register, as in the guard's abort rule.
-  "Completed and its result discarded" was not chosen: a completer that holds
-  ``PREADY`` low never completes, so the bridge would stay busy after the
-  abort and every later APB access would time out behind it. The cost is that
-  a completer on slot 4 must treat ``PSEL`` falling before ``PREADY`` as the
-  end of the transfer, without performing it; the blocks' completers (slots
-  0..3) always answer in the ACCESS cycle (cycle 1), earlier than any abort
-  (the guard's limit is at least 2), so without a hold break none of their
-  transfers is ended this way.
+  "Completed and its result discarded" was not chosen for the abort: a
+  completer that holds ``PREADY`` low never completes, so the bridge would
+  stay busy after the abort and every later APB access would time out behind
+  it. The cost is that a completer on slot 4 must treat ``PSEL`` falling
+  before ``PREADY`` as the end of the transfer, without performing it. The
+  blocks' completers (slots 0..3) answer in the ACCESS cycle (cycle 2),
+  earlier than any abort at a limit of 3 or more, so an abort reaches one of
+  their transfers only at limit 2 or after a hold break has restarted it (the
+  changed request inherits the guard's watchdog count); that completer then
+  sees a SETUP without its ACCESS and performs nothing (the blocks act only
+  in ACCESS).
 * Hold break. A changed request that stays in the bridge's window keeps the
   transfer in flight (captured address, direction and data); its completion
   grants the changed request with that transfer's read data (zero for a
-  write). One that leaves the window is a withdrawal, as above; if that
-  happens in the ACCESS cycle of slots 0..3, that completer sees a SETUP
-  without its ACCESS (it performs nothing: the blocks write only in ACCESS).
-  The guard flags PROTOCOL in both cases.
-* One transfer per request: a request has exactly one SETUP, in its first cycle
-  with the bridge idle.
+  write). One that leaves the window ends slot 4's transfer as on an abort;
+  a transfer of slots 0..3 runs its SETUP and ACCESS and its result is
+  discarded (the blocks' completers keep the APB3 sequence, and their
+  one-cycle ACCESS leaves nothing in flight). One that leaves the window in
+  the capture cycle has no transfer. The guard flags PROTOCOL in every case.
+* One transfer per request: a request has exactly one SETUP, in the cycle
+  after its first cycle with the bridge idle.
 
 Zero-wait read of slot 0 (scrub registers)::
 
-   cycle          0      1      2
-   m_mem_req     _/^^^^^^^^^^^^\______
-   m_mem_addr     < A  >< A  >
-   state          IDLE  ACCESS IDLE
-   PSEL (slot 0) _/^^^^^^^^^^^^\______
-   PENABLE       ________/^^^^^\______
-   PREADY        ^^^^^^^^^^^^^^^^^^^^^
-   m_mem_grant   ________/^^^^^\______
-   s_core_pause  _/^^^^^\_____________
-   bridge rdata                < PRDATA >
+   cycle          0      1      2      3
+   m_mem_req     _/^^^^^^^^^^^^^^^^^^^^\______
+   m_mem_addr     < A  >< A  >< A  >
+   state          IDLE  SETUP  ACCESS IDLE
+   PSEL (slot 0) ________/^^^^^^^^^^^^^\______
+   PENABLE       _______________/^^^^^^\______
+   PREADY        ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+   m_mem_grant   _______________/^^^^^^\______
+   s_core_pause  _/^^^^^^^^^^^^^\_____________
+   bridge rdata                       < PRDATA >
 
 Slot 4 with two wait states and ``PSLVERR``::
 
-   cycle          0      1      2      3      4
-   state          IDLE  ACCESS ACCESS ACCESS IDLE
-   m_apb_psel    _/^^^^^^^^^^^^^^^^^^^^^^^^^^\______
-   m_apb_penable ________/^^^^^^^^^^^^^^^^^^^\______
-   m_apb_pready  ______________________/^^^^^\______
-   m_apb_pslverr ______________________/^^^^^\______
-   m_mem_grant   ______________________/^^^^^\______
-   bridge rdata                              < 0  >
-   BUSERR.ERROR  ____________________________/^^^^^^  (kind PSLVERR)
+   cycle          0      1      2      3      4      5
+   state          IDLE  SETUP  ACCESS ACCESS ACCESS IDLE
+   m_apb_psel    ________/^^^^^^^^^^^^^^^^^^^^^^^^^^\______
+   m_apb_penable _______________/^^^^^^^^^^^^^^^^^^^\______
+   m_apb_pready  _____________________________/^^^^^\______
+   m_apb_pslverr _____________________________/^^^^^\______
+   m_mem_grant   _____________________________/^^^^^\______
+   bridge rdata                                     < 0  >
+   BUSERR.ERROR  ___________________________________/^^^^^^  (kind PSLVERR)
 
 Stuck completer on slot 4 (``PREADY`` held low), guard limit 256::
 
-   cycle          0      1     ...    255    256    257
-   m_mem_req     _/^^^^^^^^^^^^^^^^^^^^^^^^^^\______/^^^  (next request)
-   state          IDLE  ACCESS ...   ACCESS ACCESS IDLE
-   m_apb_psel    _/^^^^^^^^^^^^^^^^^^^^^^^^^^\______      (low in the abort cycle)
-   m_apb_penable ________/^^^^^^^^^^^^^^^^^^^\______
-   abort_now     ____________________________/^^^^^\____  (guard)
-   s_core_grant  ____________________________/^^^^^\____  (the abort completes the core)
-   s_core_rdata                                     < 0  >
+   cycle          0      1      2     ...    255    256    257
+   m_mem_req     _/^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^\______/^^^  (next request)
+   state          IDLE  SETUP  ACCESS ...   ACCESS ACCESS IDLE
+   m_apb_psel    ________/^^^^^^^^^^^^^^^^^^^^^^^^^^^\______      (low in the abort cycle)
+   m_apb_penable _______________/^^^^^^^^^^^^^^^^^^^^\______
+   abort_now     ____________________________________/^^^^^\____  (guard)
+   s_core_grant  ____________________________________/^^^^^\____  (the abort completes the core)
+   s_core_rdata                                             < 0  >
 
 The abort is the guard's: cycle 256 (the registered limit), exactly as
 without the subsystem. The bridge is idle and the decode's ``dsel`` none in
@@ -646,7 +670,7 @@ target                                                     figure       measured
 ``s_core_*`` to ``m_ram_*`` at the slow corner             <= 8 ns      ``make synth-kite_subsys``
 every feed-through path, slow corner                       <= 8 ns      ``make synth-kite_subsys``
 setup slack at 20 ns, slow and fast corners                >= 0         ``make synth-kite_subsys``
-core pause cycles per zero-wait APB access / per error     1 / 1        ``make test-kite_subsys``
+core pause cycles per zero-wait APB access / per error     2 / 1        ``make test-kite_subsys``
 completion
 stuck APB completer: abort at exactly the guard's limit,   every abort  ``make test-kite_subsys``
 bridge and decode idle in the next cycle
@@ -673,11 +697,15 @@ reset edge:
   scrub request low, bridge idle, ``m_sys_req`` low, ``dsel`` none in the
   next cycle.
 * bridge: APB3 sequence (``PENABLE`` only with ``PSEL``; a SETUP is followed
-  by ACCESS or by the end of the request; ``PSEL`` of one slot at most);
-  ``PADDR``, ``PWRITE`` and ``PWDATA`` stable through ACCESS; one SETUP per
-  request (no second SETUP before a grant or a withdrawal); grant only in
-  ACCESS with ``PREADY`` or in ERROR; no ``PSEL`` in the cycle the request is
-  withdrawn; idle the cycle after a withdrawal.
+  by its ACCESS, or by the abort, or for slot 4 by a move; a waiting ACCESS
+  goes on until ``PREADY`` or the end of the request; ``PSEL`` of one slot at
+  most); ``PADDR``, ``PWRITE`` and ``PWDATA`` stable through ACCESS; one SETUP
+  per request (no second SETUP before a grant or a withdrawal); grant only in
+  ACCESS with ``PREADY`` or in ERROR, and never without the request; no
+  ``PSEL`` in the abort cycle, and after a move only slots 0..3; SETUP only in
+  the cycle after a request;
+  no sub-word write sent; bus error only with a completion; read data only in
+  the data phase of a read; idle the cycle after a withdrawal.
 
 Verification plan
 =================

@@ -5,8 +5,10 @@
 // Each module uses only some of these names; the rest are not a design fault.
 /* verilator lint_off UNUSEDPARAM */
 
-// Parameter ranges, checked at elaboration in the top level.
+// Parameter ranges, checked at elaboration in the top level. A zero-wait APB access is
+// granted in its cycle 2, so the guard's TIMEOUT must exceed 2.
 localparam integer KSS_ADDR_W = 30;
+localparam integer KSS_TIMEOUT_MIN = 3;
 localparam integer KSS_EXT_IRQ_W_MIN = 1;
 localparam integer KSS_EXT_IRQ_W_MAX = 8;
 
@@ -86,10 +88,11 @@ localparam integer KSS_SYS_RST_REQ_BIT = 5;
 // guard trace_frozen, lockstep error.
 localparam integer KSS_JTAG_STATUS_W = 4;
 
-// APB bridge states; the SETUP phase is the IDLE cycle that takes a request.
+// APB bridge states.
 localparam [1:0] KSS_BR_IDLE = 2'd0;
-localparam [1:0] KSS_BR_ACCESS = 2'd1;
-localparam [1:0] KSS_BR_ERROR = 2'd2;
+localparam [1:0] KSS_BR_SETUP = 2'd1;
+localparam [1:0] KSS_BR_ACCESS = 2'd2;
+localparam [1:0] KSS_BR_ERROR = 2'd3;
 localparam integer KSS_APB_SLOTS = 5;
 localparam [11:0] KSS_PLASMA_MASK_OFFSET = 12'h010;
 localparam [11:0] KSS_PLASMA_STATUS_OFFSET = 12'h020;
