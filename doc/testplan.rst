@@ -382,15 +382,18 @@ settings, the trace filter and post-trigger count).
 Not covered at the top level
 ============================
 
-These behaviours cannot be reached or observed through the top-level ports, so no cover point
-above names them (see the known-issues list):
+These behaviours cannot be reached or observed through the top-level ports, or not within the
+simulation time of ``make test``, so no cover point above names them (see the known-issues
+list):
 
 * the arbiter's rule that lets the core go first after a bring-up cycle (one bring-up access
   outstanding never presents two cycles in a row); the arbiter unit test exercises it;
 * the trace's block of its array write in a re-arm cycle (the re-arm empties the trace, so no
   test can observe it);
 * the watchdog's hold at TIMEOUT (the abort drops the request first); the watchdog unit test
-  reaches it, the top-level tests do not.
+  reaches it, the top-level tests do not;
+* a timeout-limit change while a bring-up access waits: the write comes through the same
+  bring-up port, which has one access outstanding, so only a waiting core request sees a change;
 * the saturation of the 32-bit event counters: at most one event per cycle needs 2\ :sup:`32`
   cycles, beyond the simulation time of ``make test``; the specification leaves it to the unit
   test of ``kg_counters``.
