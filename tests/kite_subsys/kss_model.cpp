@@ -125,7 +125,8 @@ void Model::compute(const Inputs& in, Internal& x) const {
     out.sys_wdata = first.mem_wdata;
     x.bridge_req = first.mem_req && window == Target::kBridge;
 
-    // Section "APB bridge": this cycle's slot, phase and completer.
+    // Section "APB bridge": the request's slot, and the registered phase qualified by "on"
+    // (m_mem_req for slots 0..3, still requested for slot 4).
     const uint32_t word = first.mem_addr;
     int slot = static_cast<int>((word >> 10) & 0xFu);
     uint32_t paddr = (word & 0x3FFu) << 2;
@@ -137,28 +138,18 @@ void Model::compute(const Inputs& in, Internal& x) const {
         paddr = kRegIrqStatus;
     }
     x.slot = slot;
+    x.paddr = paddr;
     x.mapped = slot <= kSlotExt;
     x.subword = first.mem_we != 0 && first.mem_we != 0xF;
+    x.on = br_slot_ < kSlotExt ? first.mem_req : x.bridge_req;
     bool psel[5] = {false, false, false, false, false};
-    bool penable = false, pwrite = false;
-    uint32_t apb_addr = 0, apb_wdata = 0;
-    int active_slot = -1;
-    if (bridge_ == BridgeState::kIdle && x.bridge_req && x.mapped && !x.subword) {
-        active_slot = slot;
-        pwrite = first.mem_we != 0;
-        apb_addr = paddr;
-        apb_wdata = first.mem_wdata;
-    } else if (bridge_ == BridgeState::kAccess && x.bridge_req) {
-        active_slot = br_slot_;
-        penable = true;
-        pwrite = br_write_;
-        apb_addr = br_slot_ == kSlotRegs && br_addr_ == (kPlasmaMaskByte >> 2)     ? kRegIrqMask
-                   : br_slot_ == kSlotRegs && br_addr_ == (kPlasmaStatusByte >> 2) ? kRegIrqStatus
-                                                                                   : (br_addr_ & 0x3FFu) << 2;
-        apb_wdata = br_wdata_;
-    }
+    const bool phase = (bridge_ == BridgeState::kSetup || bridge_ == BridgeState::kAccess) && x.on;
+    const bool penable = bridge_ == BridgeState::kAccess && x.on;
+    const int active_slot = phase ? br_slot_ : -1;
     if (active_slot >= 0) psel[active_slot] = true;
-    x.paddr = apb_addr;
+    const bool pwrite = br_write_;
+    const uint32_t apb_addr = br_paddr_;
+    const uint32_t apb_wdata = br_wdata_;
     out.apb_psel = psel[kSlotExt];
     out.apb_penable = penable;
     out.apb_pwrite = pwrite;
@@ -202,9 +193,11 @@ void Model::compute(const Inputs& in, Internal& x) const {
 
     ki::KiInputs& kin = x.kin;
     kin.rst = in.rst;
-    kin.mon_req = in.core_req;
-    kin.mon_addr = in.core_addr;
-    kin.mon_we = in.core_we;
+    kin.mon_req = mon_req_;
+    kin.mon_addr = mon_addr_;
+    kin.mon_we = mon_we_;
+    kin.mon_grant = mon_grant_;
+    kin.irq = mon_lines_;
     kin.psel = psel[kSlotIrqmon];
     kin.penable = penable;
     kin.pwrite = pwrite;
@@ -259,7 +252,7 @@ void Model::compute(const Inputs& in, Internal& x) const {
     }
     x.bridge_grant = false;
     x.bus_error = false;
-    if (bridge_ == BridgeState::kAccess && x.bridge_req && x.pready) {
+    if (bridge_ == BridgeState::kAccess && x.on && x.bridge_req && x.pready) {
         x.bridge_grant = true;
         if (x.pslverr) {
             x.bus_error = true;
@@ -295,14 +288,12 @@ void Model::compute(const Inputs& in, Internal& x) const {
     out.dbg_rvalid = gout.dbg_rvalid;
     out.dbg_rdata = gout.dbg_rdata;
     out.dbg_rresp = gout.dbg_rresp;
-    kin.mon_grant = gout.core_grant;
     // Lines of kite_irqmon: the masked status bits the core's handler serves.
     const uint32_t pending = out.irq_status & irq_mask_;
     uint32_t lines = 0;
     const int fixed[4] = {kIrqScrubUe, kIrqScrubCe, kIrqScrubPass, kIrqBusError};
     for (int i = 0; i < 4; ++i) lines |= ((pending >> fixed[i]) & 1u) << i;
     for (int i = 0; i < params_.mon_lines() - 4; ++i) lines |= ((pending >> (kIrqExtLsb + i)) & 1u) << (4 + i);
-    kin.irq = lines;
     out.mon_lines = lines;
 
     // Section "Lockstep": the shadow's bundle through the delay line.
@@ -341,13 +332,18 @@ void Model::step(const Inputs& in) {
         core_rst_ = true;
         rail_p_ = false;
         rail_n_ = true;
+        mon_req_ = false;
+        mon_grant_ = false;
+        mon_lines_ = 0;
+        mon_addr_ = in.core_addr;
+        mon_we_ = in.core_we;
         return;
     }
     // Registers of slot 3: a write takes effect at the edge ending its ACCESS cycle.
     if (x.regs_access && out.apb_pwrite && !x.pslverr) {
         const uint32_t n_bits = 8 + params_.ext_irq_w;
-        if ((x.paddr & 0xFFCu) == kRegIrqMask) irq_mask_ = out.apb_pwdata & ((1u << n_bits) - 1);
-        if ((x.paddr & 0xFFCu) == kRegBuserrStatus && (out.apb_pwdata & 1u)) buserr_status_ &= ~1u;
+        if ((out.apb_paddr & 0xFFCu) == kRegIrqMask) irq_mask_ = out.apb_pwdata & ((1u << n_bits) - 1);
+        if ((out.apb_paddr & 0xFFCu) == kRegBuserrStatus && (out.apb_pwdata & 1u)) buserr_status_ &= ~1u;
     }
     if (x.bus_error && !(buserr_status_ & 1u)) {
         buserr_status_ = 1u | (uint32_t(br_write_) << 1) | ((x.bus_error_kind & 3u) << 2);
@@ -363,16 +359,21 @@ void Model::step(const Inputs& in) {
             br_write_ = out.mem_we != 0;
             br_wdata_ = out.sys_wdata;
             br_slot_ = x.slot;
+            br_paddr_ = x.paddr;
             if (x.mapped && !x.subword) {
-                bridge_ = BridgeState::kAccess;
+                bridge_ = BridgeState::kSetup;
             } else {
                 br_kind_ = x.mapped ? kKindSubword : kKindUnmapped;
                 bridge_ = BridgeState::kError;
             }
         }
         break;
+    case BridgeState::kSetup:
+        bridge_ = x.on ? BridgeState::kAccess : BridgeState::kIdle;
+        break;
     case BridgeState::kAccess:
-        if (!x.bridge_req) {
+        if (!x.on || !x.bridge_req) {
+            // Aborted, or moved: slot 4's transfer ends, a block's answer is discarded.
             bridge_ = BridgeState::kIdle;
         } else if (x.pready) {
             br_rdata_ = (!br_write_ && !x.pslverr) ? x.prdata : 0;
@@ -384,6 +385,12 @@ void Model::step(const Inputs& in) {
         bridge_ = BridgeState::kIdle;
         break;
     }
+    // The monitor's stage.
+    mon_req_ = in.core_req;
+    mon_addr_ = in.core_addr;
+    mon_we_ = in.core_we;
+    mon_grant_ = out.core_grant;
+    mon_lines_ = out.mon_lines;
     dsel_ = (out.mem_req && out.mem_grant) ? out.target : Target::kNone;
     core_irq_ = core_irq_next;
     core_rst_ = core_rst_next;

@@ -38,7 +38,7 @@ constexpr int kIrqFault = 0, kIrqScrubUe = 1, kIrqScrubCe = 2, kIrqScrubPass = 3
 constexpr uint32_t kKindPslverr = 0, kKindUnmapped = 1, kKindSubword = 2;
 
 enum class Target { kNone, kRam, kBridge, kSys };
-enum class BridgeState { kIdle, kAccess, kError };
+enum class BridgeState { kIdle, kSetup, kAccess, kError };
 
 // Inputs of the subsystem's ports in one cycle, and the loader's master port as its model
 // drives it (the bring-up port is inside the subsystem).
@@ -138,6 +138,7 @@ private:
         kl::Inputs lin;
         ki::KiInputs kin;
         bool bridge_req = false;
+        bool on = false;         // the registered phase's qualifier (section "APB bridge")
         int slot = 0;            // slot of the bridge request this cycle
         bool mapped = false;
         bool subword = false;
@@ -166,9 +167,16 @@ private:
     bool br_write_ = false;
     uint32_t br_wdata_ = 0;
     int br_slot_ = 0;
+    uint32_t br_paddr_ = 0;
     uint32_t br_kind_ = 0;
     uint32_t br_rdata_ = 0;
     bool br_rdata_known_ = true;
+    // The monitor's register stage: the core port and the lines one cycle late.
+    bool mon_req_ = false;
+    uint32_t mon_addr_ = 0;
+    uint32_t mon_we_ = 0;
+    bool mon_grant_ = false;
+    uint32_t mon_lines_ = 0;
     // Registers.
     uint32_t irq_mask_ = 0;
     uint32_t buserr_status_ = 0;

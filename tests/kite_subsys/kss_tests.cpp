@@ -645,55 +645,72 @@ bool stuck_target(bool apb_slot) {
     Bench bench(apb_slot ? "apb_stuck" : "sys_stuck", apb_slot ? 17 : 16);
     directed_cores(bench);
     if (!start_and_init(bench)) return false;
-    const uint32_t target = apb_slot ? slot_byte(kSlotExt, 0x40) : 0x30000100u;
-    uint64_t exact = 0, tried = 0;
+    const uint32_t offset = 0x40;
+    const uint32_t target = apb_slot ? slot_byte(kSlotExt, offset) : 0x30000100u;
+    uint64_t exact = 0, aborts = 0, completed_early = 0, early_cases = 0;
     bool idle_after = true, psel_in_abort = false;
     const uint32_t limit = static_cast<uint32_t>(bench.params.timeout);
-    // Stuck, then with the completer's answer in the abort cycle and one cycle earlier (APB).
+    // The word the target holds, as the specification says the accesses leave it.
+    uint32_t held = apb_slot ? (0xA5000000u | offset) : (target >> 2) * 0x9E3779B1u;
+    // Kinds: 0 stuck; on slot 4 also 1, PREADY in the abort cycle (the abort's PSEL low
+    // ends the transfer: nothing performed), and 2, PREADY one cycle earlier (completed).
     const int cases = apb_slot ? 3 : 1;
     for (int kind = 0; kind < cases; ++kind) {
         for (int repeat = 0; repeat < 3; ++repeat) {
+            const bool write = repeat == 1;
+            const uint32_t wdata = 0x5A5A0000u + uint32_t(16 * kind + repeat);
             if (apb_slot) {
                 bench.apb.stuck = kind == 0;
-                bench.apb.wait_lo = bench.apb.wait_hi = kind == 1 ? limit - 1 : limit - 2;
+                // PREADY in cycle 2 + waits (capture, SETUP, then ACCESS).
+                bench.apb.wait_lo = bench.apb.wait_hi = kind == 1 ? limit - 2 : limit - 3;
             } else {
                 bench.sys.stuck = true;
             }
-            bool abort_seen = false;
-            uint64_t abort_cycle = 0;
+            const uint64_t transfers_before = bench.apb.transfers, sys_before = bench.sys.accesses;
+            bool grant_seen = false;
+            uint64_t grant_at = 0;
             bench.after_edge = [&] {
-                if (!abort_seen && bench.seen.core_grant && bench.core_req.valid) {
-                    abort_seen = true;
-                    abort_cycle = bench.cycle - 1;
+                if (!grant_seen && bench.seen.core_grant && bench.core_req.valid) {
+                    grant_seen = true;
+                    grant_at = bench.cycle - 1;
                     if (bench.seen.sys_req && !apb_slot) idle_after = false;
-                    if (bench.seen.apb_psel && kind == 0) psel_in_abort = true;
-                } else if (abort_seen && bench.cycle - 1 == abort_cycle + 1) {
-                    if (bench.want.bridge != BridgeState::kIdle || bench.seen.apb_psel || bench.seen.sys_req) idle_after = false;
+                    if (bench.seen.apb_psel && kind != 2) psel_in_abort = true;
+                } else if (grant_seen && bench.cycle - 1 == grant_at + 1) {
+                    if (bench.seen.apb_psel || bench.seen.apb_penable || bench.seen.sys_req) idle_after = false;
                 }
             };
             AccessResult result;
-            if (!core_access(bench, target, repeat == 1 ? 0xF : 0, 0x5A5A0000u + repeat, &result, limit + 50)) return false;
-            ++tried;
-            if (kind == 0 || !apb_slot) {
-                if (result.grant_cycle == limit && (repeat == 1 || result.rdata == 0)) ++exact;
-            } else {
-                ++exact;   // completed by the completer or aborted: the model decides in every cycle
-            }
+            if (!core_access(bench, target, write ? 0xF : 0, wdata, &result, limit + 50)) return false;
             bench.after_edge = nullptr;
+            const bool performed = apb_slot ? bench.apb.transfers != transfers_before : bench.sys.accesses != sys_before;
+            if (kind == 2) {
+                ++early_cases;
+                const bool ok = result.grant_cycle == limit - 1 && performed && (write || result.rdata == held);
+                completed_early += ok;
+                if (write) held = wdata;
+            } else {
+                ++aborts;
+                exact += result.grant_cycle == limit && !performed && (write || result.rdata == 0);
+            }
             bench.sys.stuck = false;
             bench.apb.stuck = false;
             bench.apb.wait_lo = bench.apb.wait_hi = 0;
-            // The next access to the same target is served at once.
+            // The next access to the same target is served at once and finds the word as left.
             AccessResult next;
             if (!core_access(bench, target, 0, 0, &next)) return false;
-            if (next.grant_cycle > (apb_slot ? 1u : 0u)) return bench.fail("target busy after the abort");
+            if (next.grant_cycle > (apb_slot ? 2u : 0u)) return bench.fail("target busy after the abort");
+            if (next.rdata != held) return bench.fail("an aborted write reached the target, or a completed one did not");
         }
     }
-    figure(apb_slot ? "stuck APB completer: aborts at exactly the guard's limit"
-                    : "stuck peripheral on m_sys_*: aborts at exactly the guard's limit",
-           double(exact), "all", exact == tried);
+    figure(apb_slot ? "stuck APB completer: aborts at exactly the guard's limit, nothing performed"
+                    : "stuck peripheral on m_sys_*: aborts at exactly the guard's limit, nothing performed",
+           double(exact), "all", exact == aborts);
     figure("bridge and decode idle in the cycle after the abort", idle_after ? 1 : 0, "1", idle_after);
-    if (apb_slot) figure("PSEL in the abort cycle", psel_in_abort ? 1 : 0, "0", !psel_in_abort);
+    if (apb_slot) {
+        figure("PSEL in the abort cycle", psel_in_abort ? 1 : 0, "0", !psel_in_abort);
+        figure("PREADY one cycle before the limit: completed by the completer", double(completed_early), "all",
+               completed_early == early_cases);
+    }
     return !bench.failed();
 }
 
@@ -761,7 +778,8 @@ bool apb_errors() {
     // Unmapped offset of slot 3: the completer's PSLVERR.
     if (!write_reg(bench, slot_byte(kSlotRegs, kRegBuserrStatus), 1)) return false;
     if (!read_reg(bench, slot_byte(kSlotRegs, 0x200), &value, &pauses)) return false;
-    max_pauses_err = std::max(max_pauses_err, pauses);
+    // A PSLVERR completion is a zero-wait APB transfer (SETUP and ACCESS).
+    max_pauses_ok = std::max(max_pauses_ok, pauses);
     if (!read_reg(bench, slot_byte(kSlotRegs, kRegBuserrStatus), &status)) return false;
     if (!expect(bench, "BUSERR_STATUS after an unmapped offset of slot 3", status, 1u | (kKindPslverr << 2))) return false;
     // Blocks' own slots answer their IDs' block codes.
@@ -771,7 +789,7 @@ bool apb_errors() {
     if (!expect(bench, "kite_lockstep ID block code", value >> 16, kl::kIdValue >> 16)) return false;
     if (!read_reg(bench, slot_byte(kSlotIrqmon, ki::kOffId), &value)) return false;
     if (!expect(bench, "kite_irqmon ID block code", value >> 16, ki::kIdValue >> 16)) return false;
-    figure("core pause cycles per zero-wait APB access", double(max_pauses_ok), "1", max_pauses_ok == 1);
+    figure("core pause cycles per zero-wait APB access", double(max_pauses_ok), "2", max_pauses_ok == 2);
     figure("core pause cycles per error completion", double(max_pauses_err), "1", max_pauses_err == 1);
     return !bench.failed();
 }
