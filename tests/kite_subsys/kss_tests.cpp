@@ -859,6 +859,13 @@ bool directed_cases() {
                             {"APB slot 4 to the system port", slot_byte(kSlotExt, 0x20), sys_byte},
                             {"RAM to APB slot 3", ram_byte, slot_byte(kSlotRegs, kRegId)}};
     uint64_t moved = 0;
+    // The guard's fault as a source: core_irq one cycle after fault rises.
+    if (!write_reg(bench, kPlasmaMaskByte, 1u << kIrqFault)) return false;
+    uint64_t fault_rise = 0, fault_irq = 0;
+    bench.after_edge = [&] {
+        if (!fault_rise && bench.seen.fault) fault_rise = bench.cycle - 1;
+        if (!fault_irq && bench.seen.core_irq) fault_irq = bench.cycle - 1;
+    };
     for (const Break& hold_break : breaks) {
         bench.sys.wait_lo = bench.sys.wait_hi = 4;
         bench.apb.wait_lo = bench.apb.wait_hi = 4;
@@ -886,6 +893,21 @@ bool directed_cases() {
         bench.apb.wait_lo = bench.apb.wait_hi = 0;
     }
     figure("hold breaks moved between windows, served by the new target", double(moved), "3", moved == 3);
+    bench.after_edge = nullptr;
+    figure("guard fault: cycles from fault to core_irq", double(fault_irq - fault_rise), "1",
+           fault_rise != 0 && fault_irq == fault_rise + 1);
+    if (!write_reg(bench, kPlasmaMaskByte, 0)) return false;
+    {
+        // The loader sees the fault and the frozen trace in its system status.
+        Loader status_loader{bench.host};
+        const int scan = status_loader.sysctl(false, false);
+        if (!bench.run_host()) return false;
+        const uint32_t captured = static_cast<uint32_t>(bench.host.result(scan));
+        const uint32_t want = (uint32_t(bench.seen.fault) << 1) | (uint32_t(bench.seen.trace_frozen) << 2);
+        if (((captured >> 8) & 0x6u) != want || !bench.seen.fault) {
+            return bench.fail("loader's sys_status does not show the guard's fault and frozen trace");
+        }
+    }
 
     // Software init: the core is held for the whole init and released one cycle after it.
     if (!read_reg(bench, slot_byte(kSlotScrub, ks::kRegCtrl), &value)) return false;

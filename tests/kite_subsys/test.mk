@@ -64,12 +64,44 @@ define KSS_RUN
 		else echo "FAIL $(4) {} (log: '"$$dir"'/{}.log)"; tail -n 20 '"$$dir"'/{}.log; exit 1; fi'
 endef
 
+# Parameter ranges of the specification: each illegal setting stops elaboration naming the
+# broken rule (the subsystem's own, or the refusing block's: alternatives joined by '|');
+# both ends of every range elaborate.
+KSS_PARAM_BAD := ADDR_W=29:kite_subsys_ADDR_W ADDR_W=31:kite_subsys_ADDR_W TIMEOUT=2:kite_subsys_TIMEOUT \
+	TIMEOUT=512:'kite_subsys_TIMEOUT\|kite_guard_TIMEOUT' EXT_IRQ_W=0:kite_subsys_EXT_IRQ_W EXT_IRQ_W=9:kite_subsys_EXT_IRQ_W \
+	DELAY=4:kite_lockstep_DELAY AUX_W=0:kite_lockstep_AUX_W AUX_W=33:kite_lockstep_AUX_W \
+	RAM_BYTES_LOG2=3:'kite_scrub_RAM_BYTES_LOG2\|kite_guard_RAM_BYTES_LOG2' \
+	RAM_BYTES_LOG2=19:'kite_scrub_RAM_BYTES_LOG2\|kite_guard_RAM_BYTES_LOG2'
+KSS_PARAM_GOOD := TIMEOUT=3 TIMEOUT=511 EXT_IRQ_W=1 EXT_IRQ_W=8 DELAY=0 DELAY=3 AUX_W=1 AUX_W=32 \
+	RAM_BYTES_LOG2=4 RAM_BYTES_LOG2=18
+.PHONY: test-kite_subsys-params
+test-kite_subsys-params:
+	$(KSS_LISTS_CHECK)
+	@mkdir -p $(BUILD)/kite_subsys
+	@status=0; checked=0; for case in $(KSS_PARAM_BAD); do \
+		setting=$${case%%:*}; rule=$${case#*:}_out_of_range; \
+		if $(VERILATOR) --lint-only -Wno-fatal $(KSS_INCLUDES) --top-module kite_subsys -G$$setting $(KSS_RTL) \
+			> $(BUILD)/kite_subsys/params.log 2>&1; then \
+			echo "FAIL kite_subsys parameter $$setting elaborates"; status=1; \
+		elif ! grep -q "$$rule" $(BUILD)/kite_subsys/params.log; then \
+			echo "FAIL kite_subsys parameter $$setting stops without naming $$rule"; status=1; \
+		else echo "PASS kite_subsys parameter $$setting stops elaboration"; fi; checked=$$((checked + 1)); \
+	done; \
+	for setting in $(KSS_PARAM_GOOD); do \
+		if $(VERILATOR) --lint-only -Wno-fatal $(KSS_INCLUDES) --top-module kite_subsys -G$$setting $(KSS_RTL) \
+			> $(BUILD)/kite_subsys/params.log 2>&1; \
+		then echo "PASS kite_subsys parameter $$setting elaborates"; \
+		else echo "FAIL kite_subsys parameter $$setting does not elaborate"; tail -n 3 $(BUILD)/kite_subsys/params.log; status=1; fi; \
+		checked=$$((checked + 1)); \
+	done; \
+	echo "FIGURE kite_subsys parameter settings checked at elaboration $$checked"; exit $$status
+
 .PHONY: test-kite_subsys test-kite_subsys-build test-kite_subsys-known
 # The builds are independent: they run $(JOBS) at a time.
 test-kite_subsys-build:
 	@$(MAKE) --no-print-directory -j$(JOBS) $(KSS_BINS) BUILD=$(BUILD) JOBS=1
 
-test-kite_subsys: test-kite_subsys-build $(KSS_CASES)
+test-kite_subsys: test-kite_subsys-build test-kite_subsys-params $(KSS_CASES)
 	$(KSS_LISTS_CHECK)
 	$(call KSS_RUN,$(call KSS_BIN,default),$(KSS_KNOWN_ISSUES),,[default])
 	$(call KSS_RUN,$(call KSS_BIN,delay0),$(KSS_KNOWN_ISSUES),,[delay0])
