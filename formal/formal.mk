@@ -70,31 +70,46 @@
 #       kg_units dbg_port: dbg_response_per_request, dbg_one_outstanding
 #                                                           kg_dbg_port_sva a_dbg_port_response_per_request
 #       kg_units dbg_port: dbg_grant_when_idle              kg_dbg_port_sva a_dbg_port_grant_when_idle
-#   trace count never above TRACE_DEPTH; no trace write while frozen (TRACE_DEPTH 32 and 2)
+#   trace count never above TRACE_DEPTH; no trace write while frozen, from the second frozen
+#   cycle (the first may copy the landing entry of the record kept at the freezing edge)
+#   (TRACE_DEPTH 32 and 2); the frozen trace's read-out held (TRACE_DEPTH 2)
 #       kg_units trace, trace_min: trace_count_bound        kg_trace_sva a_trace_count_bound
 #       kg_units trace, trace_min: trace_no_write_frozen, trace_frozen_held
 #                                                           kg_trace_sva a_trace_no_write_frozen,
 #                                                           a_trace_frozen
+#       kg_units trace_min: trace_readout_held              kg_trace_sva a_trace_no_write_frozen
 #   fault (and fault_code) sticky until write-one-to-clear or reset
 #       kg_units regs: regs_fault_sticky                    kg_regs_sva a_regs_fault_sticky,
 #                                                           a_regs_fault_model
 #   release 1.1: no write into a write-protect window, as the window stood when the request
 #   was first checked (core first cycle, bring-up accept cycle), reaches m_mem_we
 #       kite_guard window, window_small: window_no_write    kg_programmed_sva a_prog_no_window_write
-#   release 1.1: the run-time timeout limit takes exactly the legal TIMEOUT_LIMIT writes, the
-#   abort comes when the count reaches the limit in force (a change while waiting included),
+#                                                           (owner-based form); the same form:
+#                                                           twins_1_1.svh a_twin_window_no_write,
+#                                                           not yet bound
+#   release 1.1: the run-time timeout limit takes exactly the legal TIMEOUT_LIMIT writes (of the
+#   register access; of the bring-up port itself in abort_port_small, TIMEOUT 4), the abort
+#   comes when the count reaches the limit in force (a change while waiting included),
 #   exactly at the programmed count when held through the wait, with no request in it
-#       kite_guard abort, abort_small: abort_limit_value, abort_exact, abort_at_held_limit,
-#                                      abort_no_req         kg_programmed_sva a_prog_limit,
+#       kite_guard abort, abort_small, abort_port_small: abort_limit_value, abort_exact,
+#                                      abort_at_held_limit, abort_no_req
+#                                                           kg_programmed_sva a_prog_limit,
 #                                                           a_prog_abort_at_limit,
-#                                                           a_prog_abort_exact, a_prog_abort_no_req
+#                                                           a_prog_abort_exact, a_prog_abort_no_req;
+#                                                           from the port: twins_1_1.svh
+#                                                           a_twin_limit_value,
+#                                                           a_twin_abort_at_limit,
+#                                                           a_twin_abort_at_held_limit, not yet
+#                                                           bound
 #       kg_units watchdog_limit, watchdog_limit_small: limit_value, limit_count,
 #                                      limit_abort_at_limit, limit_abort_exact, limit_in_range
 #                                                           kg_programmed_sva a_prog_limit,
 #                                                           a_prog_abort_at_limit, a_prog_abort_exact
 #   release 1.1: the watch registers never change the access (two copies of the guard whose
 #   watch register writes differ: memory port, core and bring-up handshakes equal)
-#       kite_guard watch, watch_small: watch_port_equal, watch_core_equal, watch_dbg_equal
+#   (ADDR_W 16, RAM_BYTES_LOG2 10, TIMEOUT 17, TRACE_DEPTH 4, PROTECT_TOP 32 in watch_mid; the
+#   smallest widths in watch_small)
+#       kite_guard watch_mid, watch_small: watch_port_equal, watch_core_equal, watch_dbg_equal
 #                                                           twin text in formal/twins_1_1.svh
 #                                                           (a_twin_watch_port_unchanged), for
 #                                                           kg_formal_twins_sva; not yet bound
@@ -115,7 +130,8 @@
 SBY ?= sby
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_TOP_TASKS := safe safe_default pause abort stable hold idle latency cost safe_small abort_small \
-	stable_small hold_small cover_small cover_bringup window window_small watch watch_small \
+	stable_small hold_small cover_small cover_bringup abort_port_small window window_small \
+	watch_mid watch_small \
 	cover_1_1 watch_cover
 FORMAL_UNIT_TASKS := watchdog watchdog_min watchdog_limit watchdog_limit_small arbiter dbg_port \
 	trace trace_min regs

@@ -1,6 +1,6 @@
 // Formal harness for kg_dbg_port: one response per accepted request, and s_dbg_grant only
 // with nothing outstanding (or in the cycle of the last response). Every input is free,
-// the arbiter's completion and data-phase signals included.
+// the arbiter's completion and data-phase signals and the write-protect windows included.
 module kg_dbg_port_props #(
     parameter integer ADDR_W = 30,
     parameter integer RAM_BYTES_LOG2 = 13,
@@ -13,6 +13,9 @@ module kg_dbg_port_props #(
     input wire [3:0] s_dbg_we,
     input wire [31:0] s_dbg_wdata,
     input wire protect_armed,
+    input wire [1:0] win_enable,
+    input wire [2*(RAM_BYTES_LOG2-1)-1:0] win_base,
+    input wire [2*(RAM_BYTES_LOG2-1)-1:0] win_limit,
     input wire dbg_done,
     input wire dbg_rdata_valid,
     input wire [31:0] dbg_rdata,
@@ -52,6 +55,9 @@ module kg_dbg_port_props #(
       .s_dbg_rdata(s_dbg_rdata),
       .s_dbg_rresp(s_dbg_rresp),
       .protect_armed(protect_armed),
+      .win_enable(win_enable),
+      .win_base(win_base),
+      .win_limit(win_limit),
       .dreq_valid(dreq_valid),
       .dreq_addr(dreq_addr),
       .dreq_we(dreq_we),

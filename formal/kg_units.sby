@@ -1,7 +1,7 @@
 # Unit proofs of the key properties local to one unit, at default parameters
 # (PROTECT_TOP = 64 where it applies); watchdog_min and trace_min repeat the
 # watchdog at the smallest legal TIMEOUT and the trace at the smallest legal
-# TRACE_DEPTH. Every input of the unit is free after the first reset. watchdog_limit and
+# TRACE_DEPTH (there also the frozen trace's read-out held). Every input of the unit is free after the first reset. watchdog_limit and
 # watchdog_limit_small (TIMEOUT = 5) prove the run-time timeout limit (writes free, the port request low in
 # the abort cycle as the arbiter drives it).
 [tasks]
@@ -30,7 +30,7 @@ watchdog_limit_small: read_slang -I rtl -f rtl/kite_guard.f formal/kg_watchdog_l
 arbiter: read_slang -I rtl -f rtl/kite_guard.f formal/kg_arbiter_props.sv --top kg_arbiter_props
 dbg_port: read_slang -I rtl -f rtl/kite_guard.f formal/kg_dbg_port_props.sv --top kg_dbg_port_props
 trace: read_slang -I rtl -f rtl/kite_guard.f formal/kg_trace_props.sv --top kg_trace_props
-trace_min: read_slang -I rtl -f rtl/kite_guard.f formal/kg_trace_props.sv --top kg_trace_props -G TRACE_DEPTH=2
+trace_min: read_slang -I rtl -f rtl/kite_guard.f formal/kg_trace_props.sv --top kg_trace_props -G TRACE_DEPTH=2 -G READOUT_HELD=1
 regs: read_slang -I rtl -f rtl/kite_guard.f formal/kg_regs_props.sv --top kg_regs_props
 prep -auto-top
 

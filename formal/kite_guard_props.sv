@@ -434,9 +434,11 @@ module kite_guard_props #(
     end
     if (checks_on_reg & ~rst_prev_reg & ungranted_prev_reg) begin
       // A hold break of the core owner (address, enables or a write's data changed, or the
-      // request dropped) forwards the changed request as a read, or drops the request.
+      // request dropped) forwards the changed request as a read, or drops the request. The
+      // abort cycle is the watchdog's abort_now, which abort_exact proves to come at the limit.
       stable_port :
-      assert (abort_cycle | (~owner_dbg & core_hold_break & (m_mem_addr == s_core_addr_next) &
+      assert (u_dut.u_watchdog.abort_now | (~owner_dbg & core_hold_break &
+          (m_mem_addr == s_core_addr_next) &
           (m_mem_we == 4'b0000)) | port_stable);
     end
     if (checks_on_reg & ~rst) begin
