@@ -642,14 +642,13 @@ class Bench {
         }
         if (in.reg_write && in.reg_offset == kRegFaultStatus && chance(50)) in.reg_wdata &= 0x3F;
       }
-      // A mask write and a fault event never share a cycle: the specification leaves open
-      // whether that event is reported under the old or the new mask.
+      // A mask write takes effect from the next cycle: an event in the write's own cycle is
+      // reported under the old mask (Fault logger).
       const bool mask_write = in.reg_valid && in.reg_write && in.reg_offset == kRegFaultMask;
-      if (!mask_write) {
-        if (chance(12)) in.fev_a = event(1 + random() % kFaultTimeout);
-        if (chance(6)) in.fev_w = watch_event();
-        if (chance(8)) in.fev_b = event(1 + random() % kFaultTimeout);
-      }
+      if (chance(12)) in.fev_a = event(1 + random() % kFaultTimeout);
+      if (chance(6)) in.fev_w = watch_event();
+      if (chance(8)) in.fev_b = event(1 + random() % kFaultTimeout);
+      if (mask_write && (in.fev_a.valid || in.fev_w.valid || in.fev_b.valid)) ++mask_write_with_event_;
       in.rec_valid = chance(40);
       in.rec_wait = chance(90) ? random() % 64 : random() & kWaitMask;
       in.rst = chance(1) && chance(20);
@@ -666,9 +665,12 @@ class Bench {
                 coverage_.mapped_reads, coverage_.decode_errors, coverage_.writes, coverage_.read_only_writes,
                 coverage_.trace_reads, coverage_.two_events, coverage_.set_over_clear, coverage_.saturated,
                 coverage_.resets_in_operation);
-    std::printf("  locked window writes %ld, three reported events %ld, WATCH_STATUS hit over clear %ld\n",
-                coverage_.locked_writes, coverage_.three_events, coverage_.watch_set_over_clear);
+    std::printf("  locked window writes %ld, three reported events %ld, WATCH_STATUS hit over clear %ld, "
+                "mask writes with an event %ld\n",
+                coverage_.locked_writes, coverage_.three_events, coverage_.watch_set_over_clear,
+                mask_write_with_event_);
     const long required[] = {coverage_.locked_writes, coverage_.three_events, coverage_.watch_set_over_clear,
+                             mask_write_with_event_,
                              coverage_.mapped_reads,   coverage_.decode_errors,  coverage_.writes,
                              coverage_.read_only_writes, coverage_.trace_reads,  coverage_.two_events,
                              coverage_.set_over_clear, coverage_.saturated,      coverage_.resets_in_operation};
@@ -791,6 +793,7 @@ class Bench {
   uint32_t trace_count_ = 0;
   uint32_t cycle_count_ = 0;
   bool trace_triggered_ = false;
+  long mask_write_with_event_ = 0;
   uint32_t timeout_limit_ = 0;
   uint32_t event_count_[kCounterCount] = {};
 };
