@@ -3,6 +3,7 @@
 #include "kss_bench.h"
 
 #include <cstdio>
+#include <cstdlib>
 #include <sstream>
 
 #include "Vkite_subsys.h"
@@ -192,6 +193,7 @@ Bench::Bench(const std::string& name, uint64_t seed)
     primary.driver.reset(new tb::IdleCore());
     shadow.driver.reset(new tb::IdleCore());
     ram.garbage_grant = true;
+    if (const char* from = std::getenv("KSS_TRACE_FROM")) trace_from_ = std::strtoull(from, nullptr, 10);
 }
 
 Bench::~Bench() { top_->final(); }
@@ -355,6 +357,18 @@ bool Bench::run_host(uint64_t limit) {
     return fail("host sequence did not finish");
 }
 
+// One line per cycle from the cycle named by KSS_TRACE_FROM: ports that locate a failure.
+void Bench::print_cycle() const {
+    std::printf("cycle %llu rst %d core_rst %d | core %d %08x %x | shd %d %08x %x | grant %d pause %d rdata %08x | "
+                "ram %d %03x %x g%d | sys %d %08x g%d | apb %d %d %03x | pair %d%d\n",
+                (unsigned long long)cycle, rst, int(top_->core_rst), in_.core_req, in_.core_addr, in_.core_we,
+                in_.shd.req, in_.shd.addr, in_.shd.we, int(top_->s_core_grant), int(top_->s_core_pause),
+                unsigned(top_->s_core_rdata), int(top_->m_ram_req), unsigned(top_->m_ram_addr), unsigned(top_->m_ram_we),
+                int(in_.ram_grant), int(top_->m_sys_req), unsigned(top_->m_sys_addr), int(in_.sys_grant),
+                int(top_->m_apb_psel), int(top_->m_apb_penable), unsigned(top_->m_apb_paddr),
+                int(top_->lockstep_error_p), int(top_->lockstep_error_n));
+}
+
 bool Bench::compare(const Outputs& want_out) {
     std::ostringstream diff;
     auto field = [&](const char* name, uint64_t expected, uint64_t actual) {
@@ -404,6 +418,9 @@ bool Bench::compare(const Outputs& want_out) {
         ++figures.rail_cycles;
         if ((top_->lockstep_error_p != top_->lockstep_error_n) == want_out.lockstep_error) {
             return fail("two-rail pair disagrees with the recorded lockstep error");
+        }
+        if (clean_lockstep && top_->lockstep_error_p == top_->lockstep_error_n) {
+            return fail("lockstep error on a run with identical cores");
         }
     }
     return true;
@@ -558,7 +575,9 @@ bool Bench::step() {
     seen.trace_frozen = top_->trace_frozen;
     seen.init_done = top_->init_done;
     seen.ram_req = top_->m_ram_req;
+    seen.ram_addr = top_->m_ram_addr;
     seen.shd_in = top_->shd_in;
+    if (trace_from_ && cycle >= trace_from_) print_cycle();
     if (compare_on_ && !compare(want)) return false;
     if (!apb.error.empty() && compare_on_) return fail(apb.error);
 

@@ -127,7 +127,7 @@ public:
     struct Seen {
         bool core_grant, core_pause, core_irq, core_rst, sys_req, apb_psel, apb_penable, error_p, error_n;
         bool fault, trace_frozen, init_done, ram_req;
-        uint32_t core_rdata, sys_addr;
+        uint32_t core_rdata, sys_addr, ram_addr;
         uint8_t sys_we, fault_code;
         uint64_t shd_in;
     } seen{};
@@ -168,9 +168,12 @@ public:
     };
     std::deque<DbgAnswer> dbg_answers;
     bool compare_tdo = true;
+    // No lockstep error is expected: the pair must stay complementary (a test that injects a
+    // shadow fault clears it).
+    bool clean_lockstep = true;
 
 private:
-    void drive_inputs();
+    void print_cycle() const;
     bool compare(const Outputs& want);
     void tck_edge(bool rise);
     void ram_edge_checks(bool granted, uint32_t word, uint8_t we, uint64_t wdata, const Inputs& in);
@@ -180,6 +183,7 @@ private:
     std::unique_ptr<Vkite_subsys> top_;
     std::string error_;
     bool compare_on_ = false;
+    uint64_t trace_from_ = 0;
     int64_t now_ = 0;
     int64_t next_tck_ = 0;
     bool next_tck_rise_ = true;

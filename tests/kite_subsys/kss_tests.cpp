@@ -100,6 +100,7 @@ bool check_gcd(Bench& bench, const Image& image) {
         if (core && !core->iss.error().empty()) return bench.fail("GCD core: " + core->iss.error());
     }
     if (bench.ram_data(kDoneAddr) != 1) return bench.fail("GCD routine did not finish");
+    if (bench.seen.fault) return bench.fail("the guard reported a fault on the legal routine");
     uint32_t checksum = 0;
     for (size_t i = 0; i < image.pairs.size(); ++i) {
         const uint32_t in_a = image.pairs[i].first, in_b = image.pairs[i].second;
@@ -252,9 +253,10 @@ bool jtag_load_gcd() {
     if (!bench.run_until(20000, [&] { return bench.seen.init_done; }, "init_done")) return false;
     if (!bench.run(10)) return false;
     if (!bench.seen.core_rst) return bench.fail("core not held by the loader's request after init");
-    uint64_t requests_while_held = 0;
+    uint64_t released_while_held = 0, held_cycles = 0;
     bench.after_edge = [&] {
-        if (bench.seen.core_rst && bench.core_req.valid) ++requests_while_held;
+        ++held_cycles;
+        if (!bench.seen.core_rst) ++released_while_held;
     };
     const auto runs = runs_of(image);
     for (const auto& run : runs) loader.write(run.first, run.second);
@@ -291,9 +293,9 @@ bool jtag_load_gcd() {
     if (((held >> 8) & 1u) != 1u) return bench.fail("SYSCTL sys_status bit 0 (core in reset) not set while held");
     if (((status >> 24) & 1u) != 1u) return bench.fail("STATUS sys_status bit 0 (core in reset) not set while held");
     // Release: the core runs from reset.
+    bench.after_edge = nullptr;
     loader.sysctl(false, true);
     if (!bench.run_host()) return false;
-    bench.after_edge = nullptr;
     if (!bench.run_until(200, [&] { return !bench.seen.core_rst; }, "core_rst to fall after the release")) return false;
     if (!wait_done(bench)) return false;
     if (!check_gcd(bench, image)) return false;
@@ -309,7 +311,8 @@ bool jtag_load_gcd() {
         }
     }
     figure("words loaded through STREAM and read back equal, core held", double(words), "all", true);
-    figure("core requests while held in reset", double(requests_while_held), "0", requests_while_held == 0);
+    figure("cycles with the core out of reset during the load and read-back", double(released_while_held), "0",
+           released_while_held == 0 && held_cycles > 1000);
     figure("GCD results after the release (std::gcd)", double(image.pairs.size()), "pairs", true);
     std::printf("  compared cycles %llu\n", (unsigned long long)bench.figures.compared_cycles);
     return !bench.failed();
@@ -407,7 +410,6 @@ bool irq_handler() {
     backdoor_load(bench, image);
     tb::Rng rng(1301);
     const int lines = bench.params.mon_lines();
-    const int ext_watched = lines - 4;
     uint32_t mask = 0;
     LineLog log[8];
     bool previous[8] = {};
@@ -459,7 +461,6 @@ bool irq_handler() {
         }
         if (bench.seen.core_irq && !last_irq) ++core_irq_rises;
         last_irq = bench.seen.core_irq;
-        (void)ext_watched;
     };
     if (!wait_done(bench, 6000000)) return false;
     raising = false;
@@ -524,7 +525,7 @@ bool ram_errors() {
     };
     for (int i = 0; i < 60; ++i) flip_one(~0u);
     bench.on_cycle = [&] {
-        if (rng.chance(0.003)) flip_one(bench.seen.ram_req ? 0xFFFFFFFFu : 0xFFFFFFFFu);
+        if (rng.chance(0.003)) flip_one(bench.seen.ram_req ? bench.seen.ram_addr : 0xFFFFFFFFu);
     };
     if (!wait_done(bench)) return false;
     bench.on_cycle = nullptr;
@@ -570,6 +571,29 @@ bool ram_errors() {
            "raised", irq_cycle != 0);
     figure("IRQ_STATUS scrub uncorrectable bit", double((status >> kIrqScrubUe) & 1u), "1",
            ((status >> kIrqScrubUe) & 1u) == 1);
+    // The correctable-count threshold: one more single-bit error reaches it and raises
+    // the scrubber's correctable interrupt through the controller.
+    uint32_t count_now = 0;
+    if (!read_reg(bench, slot_byte(kSlotScrub, ks::kRegCeCount), &count_now)) return false;
+    if (!write_reg(bench, slot_byte(kSlotScrub, ks::kRegCeThreshold), count_now + 1)) return false;
+    if (!write_reg(bench, kPlasmaMaskByte, 1u << kIrqScrubCe)) return false;
+    if (bench.seen.core_irq) return bench.fail("core_irq high before the threshold is reached");
+    const uint32_t second = 0x1E00 >> 2;
+    bench.load_word(second, 0x0BADF00Du);
+    bench.ram.flip(second, 1, 0x0010);
+    uint64_t ce_irq_cycle = 0;
+    bench.after_edge = [&] {
+        if (bench.seen.core_irq && ce_irq_cycle == 0) ce_irq_cycle = bench.cycle;
+    };
+    AccessResult ce_read;
+    if (!core_access(bench, second << 2, 0, 0, &ce_read)) return false;
+    if (!bench.run(20)) return false;
+    bench.after_edge = nullptr;
+    if (!read_reg(bench, kPlasmaStatusByte, &status)) return false;
+    figure("single-bit error read back corrected", double(ce_read.rdata == 0x0BADF00Du), "1",
+           ce_read.rdata == 0x0BADF00Du);
+    figure("CE threshold reached raises core_irq through the controller", ce_irq_cycle ? 1 : 0, "raised",
+           ce_irq_cycle != 0 && ((status >> kIrqScrubCe) & 1u) == 1);
     return !bench.failed();
 }
 
@@ -603,6 +627,7 @@ bool lockstep_flip() {
             default: bench.shadow_flip.req = true; break;
             }
             flipped_cycle = bench.cycle;
+            bench.clean_lockstep = false;
         };
         bench.after_edge = [&] {
             if (!flipped_cycle && bench.seen.error_p == bench.seen.error_n) bench.fail("false alarm on a clean run");
@@ -975,7 +1000,7 @@ bool directed_cases() {
 // ---- (9) random traffic over every window, all of the above mixed ----
 class RandomSysCore : public tb::CoreDriver {
 public:
-    RandomSysCore(uint64_t seed, uint32_t ram_words) : rng_(seed), ram_words_(ram_words) { fresh(); }
+    RandomSysCore(uint64_t seed, uint32_t ram_words) : seed_(seed), rng_(seed), ram_words_(ram_words) { fresh(); }
     tb::CoreRequest request() override { return current_; }
     void edge(bool grant, uint32_t) override {
         if (!current_.valid) {
@@ -997,7 +1022,9 @@ public:
     uint64_t requests = 0;
 
 private:
+    // A reset restarts the sequence, so the shadow, reset some cycles later, repeats it.
     void fresh() {
+        rng_ = tb::Rng(seed_);
         current_ = tb::CoreRequest();
         gap_ = 1;
     }
@@ -1034,6 +1061,7 @@ private:
         }
         return req;
     }
+    uint64_t seed_;
     tb::Rng rng_;
     uint32_t ram_words_;
     tb::CoreRequest current_;
@@ -1081,7 +1109,10 @@ bool random_mixed() {
                 const int lane = static_cast<int>(rng.range(0, 3));
                 if (bench.lane_errors(word, lane) == 0) bench.ram.flip(word, lane, static_cast<uint16_t>(1u << rng.range(0, 12)));
             }
-            if (rng.chance(1.0 / 30000)) bench.shadow_flip.wdata = 1u << rng.range(0, 31);
+            if (rng.chance(1.0 / 30000)) {
+                bench.shadow_flip.wdata = 1u << rng.range(0, 31);
+                bench.clean_lockstep = false;
+            }
             if (rng.chance(0.0005)) bench.sys.stuck = !bench.sys.stuck;
             if (rng.chance(0.0005)) bench.apb.stuck = !bench.apb.stuck;
             if (rst_left > 0) {

@@ -1,6 +1,14 @@
 # kite_subsys system harness: the subsystem with every block's bound checkers and its own,
 # two instruction-set cores, RAM banks, system peripheral, APB completer and JTAG host,
 # against the blocks' reference models composed; one test per process.
+
+# Checked in every cycle against the composed model (the guard's, kite_scrub's, kite_lockstep's,
+# kite_irqmon's and kite_jtag's clk-side models, with the decode, bridge, registers, reset and
+# monitor stage of the subsystem's specification): every output port, s_core_rdata except the
+# read data of slots 0..2 (their models are of the blocks' release 0.1), tdo_oe, and tdo in
+# ACCESS and STREAM scans; the two-rail pair also by its own rule. At transaction level:
+# SYSCTL and STATUS captures, slots 0..2 register values, irqmon figures against the harness's
+# event log, CE and UE counts against the bench's own count, GCD results against std::gcd.
 KSS_RTL_LIST := rtl/kite_subsys/kite_subsys.f
 KSS_SVA_LISTS := rtl/sva/kg_sva.f rtl/kite_scrub/sva/kite_scrub_sva.f rtl/kite_jtag/sva/kite_jtag_sva.f \
 	rtl/kite_lockstep/sva/kite_lockstep_sva.f rtl/kite_irqmon/sva/kite_irqmon_sva.f \
