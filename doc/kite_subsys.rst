@@ -226,9 +226,12 @@ bridge request         ``m_mem_req & bridge_hit``; address, enables, data as on 
 ``m_mem_rdata``        the data-phase target's read data, zero when no data phase
 =====================  ==================================================================
 
-The window terms and the request qualification are computed beside the
-guard's enable logic, not after it: the enables reach ``m_ram_we`` through
-the scrubber with no gate of the decode in series (section "Timing and
+The enables reach ``m_ram_we`` through the scrubber with no gate of the
+decode in series. The window term is one NOR of the three top address bits
+and the qualification one AND; they are computed beside the guard's enable
+logic, but kite_scrub's owner choice takes the qualified request and selects
+``m_ram_we`` with it, so on the request's path to ``m_ram_we`` the decode's
+two gates are in series after the guard's address (section "Timing and
 implementation").
 
 Read-data select. At every edge the decode registers which target was granted
@@ -339,8 +342,12 @@ cycle by one gate: for slots 0..3 by ``m_mem_req``, for slot 4 by *still
 requested*: ``PSEL = (SETUP | ACCESS) & on``, ``PENABLE = ACCESS & on``, with
 ``on = m_mem_req`` (slots 0..3) or ``m_mem_req & bridge_hit`` (slot 4).
 ``PADDR``, ``PWRITE`` and ``PWDATA`` are the captured registers. The bridge's
-grant is ``ACCESS & on & still & PREADY | ERROR & still``. The read data of
-the data phase is a register, zero in every other cycle.
+grant output is ``ACCESS & on & PREADY | ERROR``; the decode takes it only
+with the bridge request (``m_mem_grant`` term ``bridge request & grant``), so
+a moved request is never granted, and the window compare is not in series a
+second time on the grant's feed-through path. The completion (read data, bus
+error) needs the bridge request too. The read data of the data phase is a
+register, zero in every other cycle.
 
 Rules:
 
@@ -624,11 +631,13 @@ elaboration check shows it (``make elab-kite_subsys``).
 Reset and idle
 ==============
 
-Every control flop of the four units resets synchronously with ``rst``: the
+Every control flop of the five units resets synchronously with ``rst``: the
 decode's ``dsel`` to none, the bridge to IDLE with its read data zero, the
 mask and the bus-error record to zero, ``core_irq`` to low, ``core_rst`` to
-high. The bridge's captured address, direction and data are data registers,
-not reset; nothing uses them outside ACCESS and ERROR. Each block resets as
+high, the monitor stage's request, grant and lines to zero. The bridge's
+captured slot, address, direction and data are data registers, not reset;
+nothing uses them outside SETUP, ACCESS and ERROR, which are entered only
+from IDLE, whose every cycle loads them. Each block resets as
 its specification says.
 
 *Idle* of the subsystem's units: ``dsel`` none, bridge IDLE, no ``PSEL``,
@@ -647,14 +656,17 @@ as the loader's flow, the crossing paths bounded at 10 ns.
 Feed-through paths, each with 8 ns at the slow corner:
 
 * ``s_core_*`` to ``m_ram_*``: guard, decode and scrubber in series, the
-  hardest path. The decode adds no gate in series on the enable path: the
-  enables go straight from ``m_mem_we`` into the scrubber; only the request is
-  qualified, by window terms computed in parallel with the guard's checks.
+  hardest path. The enables go straight from ``m_mem_we`` into the
+  scrubber; only the request is qualified, by a window term computed from
+  the address in parallel with the guard's checks, and that request reaches
+  ``m_ram_we`` through the scrubber's owner choice (two gates of the decode
+  on that branch).
 * ``s_core_*`` to ``s_core_grant``/``s_core_pause`` (the window in the grant);
   ``m_ram_grant``, ``m_sys_grant``, ``m_apb_pready`` to ``s_core_grant``;
   ``m_ram_rdata`` (the scrubber's decoder) and ``m_sys_rdata`` to
-  ``s_core_rdata``; ``s_core_*`` to ``m_sys_*`` and to ``m_apb_psel``,
-  ``m_apb_penable``, ``m_apb_paddr``, ``m_apb_pwdata``, ``m_apb_pwrite``.
+  ``s_core_rdata``; ``s_core_*`` to ``m_sys_*``, and to ``m_apb_psel`` and
+  ``m_apb_penable`` through their one gate (the rest of ``m_apb_*`` comes
+  from flops).
 * With ``DELAY`` 0: the core port's return to ``shd_in`` (a wire in the
   lockstep).
 
@@ -701,7 +713,7 @@ reset edge:
   goes on until ``PREADY`` or the end of the request; ``PSEL`` of one slot at
   most); ``PADDR``, ``PWRITE`` and ``PWDATA`` stable through ACCESS; one SETUP
   per request (no second SETUP before a grant or a withdrawal); grant only in
-  ACCESS with ``PREADY`` or in ERROR, and never without the request; no
+  ACCESS with ``PREADY`` or in ERROR (the decode's checker: never without the request); no
   ``PSEL`` in the abort cycle, and after a move only slots 0..3; SETUP only in
   the cycle after a request;
   no sub-word write sent; bus error only with a completion; read data only in
