@@ -71,6 +71,8 @@ public:
         out.mismatch = top_->mismatch;
         out.mismatch_fields = top_->mismatch_fields;
         out.lockstep_error = top_->lockstep_error;
+        out.lockstep_error_p = top_->lockstep_error_p;
+        out.lockstep_error_n = top_->lockstep_error_n;
         out.prdata = top_->s_apb_prdata;
         out.pready = top_->s_apb_pready;
         out.pslverr = top_->s_apb_pslverr;

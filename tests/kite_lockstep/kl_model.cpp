@@ -97,10 +97,19 @@ uint32_t Model::read_register(uint32_t offset, bool* mapped) const {
     case kRegFirstStamp: return recorded ? rec_stamp_ : 0;
     case kRegFirstPriAddr: return recorded ? rec_pri_addr_ : 0;
     case kRegFirstShdAddr: return recorded ? rec_shd_addr_ : 0;
-    case kRegInject: return inj_index_ | (uint32_t(inj_pending_) << 8) | (inj_fields_ << 16);
+    case kRegInject:
+        return inj_index_ | (uint32_t(inj_pending_) << 8) | (inj_only_a_ ? kInjOnlyA : 0) |
+               (inj_only_b_ ? kInjOnlyB : 0) | (inj_fields_ << 16);
     case kRegCycle: return cycle_;
+    case kRegCheck: return check_value();
     default: *mapped = false; return 0;
     }
+}
+
+uint32_t Model::check_value() const {
+    // Registers, CHECK: unit A [5:0], unit B [13:8] shown active high, the pair [17:16].
+    return res_a_fields_ | (uint32_t(res_a_any_) << 5) | (res_b_fields_ << 8) | (uint32_t(res_b_any_) << 13) |
+           (uint32_t(pair_p_) << 16) | (uint32_t(pair_n_) << 17);
 }
 
 Outputs Model::eval(const Inputs& in) const {
@@ -108,9 +117,12 @@ Outputs Model::eval(const Inputs& in) const {
     const uint64_t in_mask = width_mask(params_.in_w);
     // Delay lines: with DELAY 0 the input line is a wire.
     out.shd_in = params_.delay == 0 ? (in.pri_in & in_mask) : in_line_.back();
-    out.mismatch_fields = mismatch_fields_;
-    out.mismatch = mismatch_fields_ != 0;
+    // Detection: mismatch and mismatch_fields are unit A's result flops.
+    out.mismatch_fields = res_a_fields_;
+    out.mismatch = res_a_any_;
     out.lockstep_error = (status_ & kStatusError) != 0;
+    out.lockstep_error_p = pair_p_;
+    out.lockstep_error_n = pair_n_;
     // Registers: zero wait states; data and error only in the access phase.
     out.pready = true;
     const bool access = in.psel && in.penable;
@@ -128,14 +140,24 @@ void Model::edge(const Inputs& in) {
         in_line_.assign(params_.delay, 1ull << kInResetBit);
         out_line_.assign(params_.delay, CoreOut());
         warm_ = 0;
-        mismatch_fields_ = 0;
         ctrl_ = kCtrlReset;
         status_ = 0;
         count_ = 0;
         cycle_ = 0;
         inj_pending_ = false;
         inj_index_ = 0;
+        inj_only_a_ = false;
+        inj_only_b_ = false;
         inj_fields_ = 0;
+        res_a_fields_ = 0;
+        res_a_any_ = false;
+        res_a_real_ = 0;
+        res_b_fields_ = 0;
+        res_b_any_ = false;
+        res_b_real_ = 0;
+        single_applied_ = false;
+        pair_p_ = false;
+        pair_n_ = true;
         return;
     }
     const CoreOut pri = delayed_primary(in);
@@ -143,9 +165,9 @@ void Model::edge(const Inputs& in) {
     const bool armed_now = warm_ == params_.delay;
 
     // Compare groups: real fields D, and test fields I with the pending bit inverted where it
-    // is compared (Self-test).
+    // is compared (Self-test); each unit inverts only if it is chosen.
     const uint32_t real_fields = compare_fields(pri, shd);
-    uint32_t test_fields = real_fields;
+    uint32_t inverted = real_fields;
     bool applied = false;
     int inj_field = -1;
     if (inj_pending_ && armed_now) {
@@ -155,32 +177,53 @@ void Model::edge(const Inputs& in) {
         const uint32_t fields = inverted_fields(pri, shd, inj_field, bit, &qualified);
         if (qualified) {
             applied = true;
-            test_fields = fields;
+            inverted = fields;
         }
     }
+    const bool single_unit = inj_only_a_ || inj_only_b_;
+    const bool mask_a = inj_pending_ && !inj_only_b_;
+    const bool mask_b = inj_pending_ && !inj_only_a_;
+    const uint32_t test_a = mask_a ? inverted : real_fields;
+    const uint32_t test_b = mask_b ? inverted : real_fields;
     const uint32_t ctrl_now = ctrl_;
     const uint32_t enables = ((ctrl_now & kCtrlMemEn) ? kMemFields : 0) |
                              ((ctrl_now & kCtrlAuxEn) ? kAuxFields : 0);
-    const uint32_t real_enabled = armed_now ? (real_fields & enables) : 0;
-    const uint32_t test_enabled = armed_now ? (test_fields & enables) : 0;
+    // Redundant compare: both units gate alike (compare_on is armed with rst low).
+    const uint32_t real_a = armed_now ? (real_fields & enables) : 0;
+    const uint32_t test_en_a = armed_now ? (test_a & enables) : 0;
+    const uint32_t real_b = real_a;
+    const uint32_t test_en_b = armed_now ? (test_b & enables) : 0;
+
+    // Cross-check of the registered results of the cycle before.
+    const bool disagree = res_a_fields_ != res_b_fields_ || res_a_any_ != res_b_any_ || res_a_real_ != res_b_real_;
+    const bool cmp_fault = disagree;
+    const bool cmp_fault_error = cmp_fault && (!single_applied_ || (ctrl_now & kCtrlInjErr));
 
     // Registers: the writes of this cycle act first.
     const bool access = in.psel && in.penable;
     const uint32_t offset = in.paddr & 0xFFC;
     bool inject_written = false;
     bool inject_arm = false;
+    bool error_cleared = false;
     if (access && in.pwrite) {
         switch (offset) {
         case kRegCtrl: ctrl_ = in.pwdata & 0x7; break;
-        case kRegStatus: status_ &= ~(in.pwdata & 0x7); break;
+        case kRegStatus:
+            status_ &= ~(in.pwdata & kStatusAll);
+            error_cleared = (in.pwdata & kStatusError) != 0;
+            break;
         case kRegCount: count_ = 0; break;
         case kRegInject:
             if (in.pwdata & kInjArm) {
                 const uint32_t index = in.pwdata & 0x7F;
-                if (index < uint32_t(params_.cmp_w())) {
+                const bool only_a = (in.pwdata & kInjOnlyA) != 0;
+                const bool only_b = (in.pwdata & kInjOnlyB) != 0;
+                if (index < uint32_t(params_.cmp_w()) && !(only_a && only_b)) {
                     inject_written = true;
                     inject_arm = true;
                     inj_index_ = index;
+                    inj_only_a_ = only_a;
+                    inj_only_b_ = only_b;
                 }
             } else {
                 inject_written = true;
@@ -192,11 +235,12 @@ void Model::edge(const Inputs& in) {
     }
 
     // Detection, first-mismatch record and count: then the events of this cycle.
-    const bool real_event = real_enabled != 0;
-    const bool injected_event = applied && ((test_enabled >> inj_field) & 1u);
+    const bool real_event = real_a != 0;
+    const bool injected_event = applied && (((test_en_a | test_en_b) >> inj_field) & 1u);
+    const bool inj_error = injected_event && (ctrl_now & kCtrlInjErr);
     if (real_event) {
         if (!(status_ & kStatusMismatch)) {
-            rec_fields_ = real_enabled;
+            rec_fields_ = real_a;
             rec_pri_req_ = pri.req;
             rec_shd_req_ = shd.req;
             rec_pri_addr_ = pri.addr;
@@ -208,14 +252,27 @@ void Model::edge(const Inputs& in) {
         if (count_ < count_max) ++count_;
     }
     if (injected_event) status_ |= kStatusInjected;
-    if (real_event || (injected_event && (ctrl_now & kCtrlInjErr))) status_ |= kStatusError;
-    if (applied) inj_fields_ = test_enabled;
+    if (real_event || inj_error || cmp_fault_error) status_ |= kStatusError;
+    if (cmp_fault) status_ |= kStatusCmpFault;
+    if (applied) inj_fields_ = test_en_a | test_en_b;
     if (inject_written) {
         inj_pending_ = inject_arm;
     } else if (applied) {
         inj_pending_ = false;
     }
-    mismatch_fields_ = real_enabled | test_enabled;
+    single_applied_ = applied && single_unit;
+    res_a_fields_ = real_a | test_en_a;
+    res_a_any_ = res_a_fields_ != 0;
+    res_a_real_ = real_a;
+    res_b_fields_ = real_b | test_en_b;
+    res_b_any_ = res_b_fields_ != 0;
+    res_b_real_ = real_b;
+
+    // Two-rail error pair: its own copy of the error, real events from unit B.
+    const bool pair_error_now = pair_p_ == pair_n_;
+    const bool pair_error_next = (pair_error_now && !error_cleared) || real_b != 0 || inj_error || cmp_fault_error;
+    pair_p_ = !pair_p_;
+    pair_n_ = pair_error_next ? pair_p_ : !pair_p_;
 
     if (warm_ < params_.delay) ++warm_;
     ++cycle_;

@@ -42,6 +42,8 @@ struct Outputs {
     bool mismatch = false;
     uint32_t mismatch_fields = 0;
     bool lockstep_error = false;
+    bool lockstep_error_p = false;
+    bool lockstep_error_n = true;
     uint32_t prdata = 0;
     bool pready = true;
     bool pslverr = false;
@@ -68,7 +70,9 @@ constexpr uint32_t kRegFirstPriAddr = 0x01C;
 constexpr uint32_t kRegFirstShdAddr = 0x020;
 constexpr uint32_t kRegInject = 0x024;
 constexpr uint32_t kRegCycle = 0x028;
-constexpr uint32_t kIdValue = 0x4B4C0001u;
+constexpr uint32_t kRegCheck = 0x02C;
+constexpr uint32_t kLastMapped = kRegCheck;
+constexpr uint32_t kIdValue = 0x4B4C0100u;
 
 constexpr uint32_t kCtrlMemEn = 1u << 0;
 constexpr uint32_t kCtrlAuxEn = 1u << 1;
@@ -77,7 +81,11 @@ constexpr uint32_t kCtrlReset = 0x3;
 constexpr uint32_t kStatusMismatch = 1u << 0;
 constexpr uint32_t kStatusInjected = 1u << 1;
 constexpr uint32_t kStatusError = 1u << 2;
+constexpr uint32_t kStatusCmpFault = 1u << 3;
+constexpr uint32_t kStatusAll = 0xF;
 constexpr uint32_t kInjArm = 1u << 8;
+constexpr uint32_t kInjOnlyA = 1u << 12;
+constexpr uint32_t kInjOnlyB = 1u << 13;
 
 // Field number of a compared-vector bit index, and that bit's position inside its field.
 int field_of_index(const Params& params, int index, int* bit_in_field);
@@ -104,6 +112,8 @@ public:
     uint64_t count() const { return count_; }
     uint32_t status() const { return status_; }
     uint32_t ctrl() const { return ctrl_; }
+    // CHECK as it reads in the current cycle: both units' registered results and the pair.
+    uint32_t check_value() const;
     // The primary's delayed outputs that meet this cycle's shadow outputs.
     CoreOut delayed_primary(const Inputs& in) const;
 
@@ -115,7 +125,6 @@ private:
     std::deque<uint64_t> in_line_;   // front: newest stage
     std::deque<CoreOut> out_line_;
     int warm_ = 0;
-    uint32_t mismatch_fields_ = 0;
     uint32_t ctrl_ = kCtrlReset;
     uint32_t status_ = 0;
     uint64_t count_ = 0;
@@ -128,7 +137,22 @@ private:
     uint32_t rec_stamp_ = 0;
     bool inj_pending_ = false;
     uint32_t inj_index_ = 0;
+    bool inj_only_a_ = false;
+    bool inj_only_b_ = false;
     uint32_t inj_fields_ = 0;
+    // Redundant compare: each unit's registered De | Ie, its OR and De, all active high here
+    // (unit B's flops hold the inverse; CHECK shows both active high).
+    uint32_t res_a_fields_ = 0;
+    bool res_a_any_ = false;
+    uint32_t res_a_real_ = 0;
+    uint32_t res_b_fields_ = 0;
+    bool res_b_any_ = false;
+    uint32_t res_b_real_ = 0;
+    // Cross-check: the cycle before applied a self-test of one unit only.
+    bool single_applied_ = false;
+    // Two-rail error pair.
+    bool pair_p_ = false;
+    bool pair_n_ = true;
 };
 
 }  // namespace kl

@@ -188,6 +188,23 @@ void Bench::track_flags(uint32_t fields) {
     }
 }
 
+void Bench::check_pair(const kl::Outputs& got) {
+    // Two-rail error pair, from the specification's table alone: (0, 1) after an edge with rst
+    // high, the true rail inverting at every other edge, complementary exactly while no error is
+    // recorded (lockstep_error is STATUS.ERROR).
+    ++pair_cycles;
+    if (pair_prev_rst_) {
+        if (got.lockstep_error_p || !got.lockstep_error_n) fail("two-rail pair not (0, 1) after a reset edge");
+    } else if (got.lockstep_error_p == pair_prev_p_) {
+        fail("lockstep_error_p did not invert at an edge with rst low");
+    }
+    const bool equal = got.lockstep_error_p == got.lockstep_error_n;
+    if (equal != got.lockstep_error) {
+        fail(equal ? "two-rail pair equal without a recorded error" : "two-rail pair complementary with an error");
+    }
+    if (equal) ++pair_equal_cycles;
+}
+
 void Bench::finish() {
     kl::Inputs in = next_in;
     in_before_flips_ = in;
@@ -216,11 +233,15 @@ void Bench::finish() {
         check("mismatch", got.mismatch, want.mismatch);
         check("mismatch_fields", got.mismatch_fields, want.mismatch_fields);
         check("lockstep_error", got.lockstep_error, want.lockstep_error);
+        check("lockstep_error_p", got.lockstep_error_p, want.lockstep_error_p);
+        check("lockstep_error_n", got.lockstep_error_n, want.lockstep_error_n);
         check("s_apb_prdata", got.prdata, want.prdata);
         check("s_apb_pready", got.pready, want.pready);
         check("s_apb_pslverr", got.pslverr, want.pslverr);
     }
-    if (got.mismatch) ++mismatch_cycles;
+    // Before the first reset edge the state is random: only later cycles count.
+    if (started && got.mismatch) ++mismatch_cycles;
+    if (started) check_pair(got);
     if (started && predict) track_flags(got.mismatch_fields);
     if (predict) {
         for (const Flip& flip : flips) {
@@ -258,6 +279,8 @@ void Bench::finish() {
     } else {
         ++since_rst;
     }
+    pair_prev_p_ = got.lockstep_error_p;
+    pair_prev_rst_ = in.rst;
     last_in = in;
     last_out = got;
     flips.clear();

@@ -147,6 +147,8 @@ public:
     uint64_t flips_missed = 0;
     uint64_t false_alarms = 0;       // cycles with a flagged field no flip explains
     uint64_t latency_hist[3] = {};   // flagged flips by latency in cycles (1 or 2)
+    uint64_t pair_cycles = 0;        // cycles whose two-rail pair the bench checked
+    uint64_t pair_equal_cycles = 0;  // of those, cycles with the pair equal (error recorded)
     // Whether a flip of this field would be compared in the prepared cycle.
     bool qualified(int field) const;
     bool armed_next() const { return !rst && since_rst >= uint64_t(params.delay); }
@@ -187,6 +189,9 @@ private:
     };
     std::vector<Outstanding> outstanding_;
     kl::Inputs in_before_flips_;
+    bool pair_prev_p_ = false;
+    bool pair_prev_rst_ = false;
+    void check_pair(const kl::Outputs& got);
     bool qualified_in(const kl::Inputs& in, int field) const;
     void track_flags(uint32_t fields);
     uint32_t entry_ = kProgramBase;

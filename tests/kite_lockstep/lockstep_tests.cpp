@@ -1,6 +1,8 @@
 // Block-level tests of kite_lockstep: identical runs (false alarms), flipped shadow bits,
-// register self-tests, the named corner cases, and directed tests that drive the ports alone
-// with expected values typed in from the specification; each test runs in a process of its own.
+// register self-tests of both units and of one unit, the boot self-test, the named corner
+// cases, and directed tests that drive the ports alone with expected values typed in from the
+// specification; the two-rail pair is checked in every cycle; each test runs in a process of
+// its own.
 #include <algorithm>
 #include <chrono>
 #include <cstdio>
@@ -155,6 +157,7 @@ void print_flip_figures(Bench& bench) {
     figure("flips flagged two cycles after the divergence (specified: one)",
            double(bench.latency_hist[2]), "flips", bench.latency_hist[2] == 0);
     figure("false alarms", double(bench.false_alarms), "cycles", bench.false_alarms == 0);
+    figure("cycles with the two-rail pair checked", double(bench.pair_cycles), "cycles", bench.pair_cycles > 0);
 }
 
 // Identical runs: the GCD routine and random programs, memory pauses, idle cycles and
@@ -566,7 +569,8 @@ bool test_registers() {
     // Unmapped offsets: PSLVERR, zero data, no effect.
     uint64_t unmapped = 0;
     for (int i = 0; i < 300; ++i) {
-        const uint32_t offset = 0x02C + 4 * bench.rng.below((0x1000 - 0x02C) / 4);
+        const uint32_t first_unmapped = kl::kLastMapped + 4;
+        const uint32_t offset = first_unmapped + 4 * bench.rng.below((0x1000 - first_unmapped) / 4);
         const ApbResult result =
             bench.rng.chance(0.5) ? bench.apb_read(offset) : bench.apb_write(offset, bench.rng.u32());
         if (!result.slverr || result.rdata != 0) bench.fail("unmapped offset without PSLVERR");
@@ -842,13 +846,23 @@ public:
         const kl::Outputs want = model.eval(in);
         if (started_ && (out.mismatch != want.mismatch || out.mismatch_fields != want.mismatch_fields ||
             out.lockstep_error != want.lockstep_error || out.prdata != want.prdata ||
-            out.pslverr != want.pslverr || out.shd_in != want.shd_in)) {
+            out.pslverr != want.pslverr || out.shd_in != want.shd_in ||
+            out.lockstep_error_p != want.lockstep_error_p || out.lockstep_error_n != want.lockstep_error_n)) {
             char text[200];
             std::snprintf(text, sizeof text, "design and model differ: mismatch %d/%d fields 0x%x/0x%x error %d/%d",
                           out.mismatch, want.mismatch, out.mismatch_fields, want.mismatch_fields,
                           out.lockstep_error, want.lockstep_error);
             fail(text);
         }
+        if (started_) {
+            // Two-rail error pair by its table: (0, 1) after a reset edge, the true rail
+            // inverting at every other edge, equal exactly while an error is recorded.
+            if (prev_rst_ && (out.lockstep_error_p || !out.lockstep_error_n)) fail("pair not (0, 1) after reset");
+            if (!prev_rst_ && out.lockstep_error_p == prev_p_) fail("lockstep_error_p did not invert");
+            if ((out.lockstep_error_p == out.lockstep_error_n) != out.lockstep_error) fail("pair against ERROR");
+        }
+        prev_rst_ = in.rst;
+        prev_p_ = out.lockstep_error_p;
         model.edge(in);
         dut->tick();
         since_rst = in.rst ? 0 : since_rst + 1;
@@ -931,6 +945,8 @@ private:
     int errors_ = 0;
     uint64_t cycles_ = 0;
     bool started_ = false;   // a reset edge has passed: the state is known
+    bool prev_rst_ = false;
+    bool prev_p_ = false;
 };
 
 // One compare case: how the delayed primary is shaped, how the shadow departs from it, and
@@ -1250,13 +1266,14 @@ bool test_directed_apb() {
     const kl::Params& params = bench.params;
     const uint32_t config = uint32_t(params.delay) | (uint32_t(params.aux_w) << 8) |
                             (uint32_t(params.addr_w) << 16) | (uint32_t(params.count_w) << 24);
-    const uint32_t last_mapped = 0x028;
+    const uint32_t last_mapped = kl::kLastMapped;
     bench.reset(2);
     uint64_t unmapped_right = 0;
     uint64_t mismatches = 0;
     for (uint32_t offset = 0; offset < 0x1000; offset += 4) {
         const bool mapped = offset <= last_mapped;
         const bool read_only = offset == kl::kRegId || offset == kl::kRegConfig || offset == kl::kRegCycle ||
+                               offset == kl::kRegCheck ||
                                (offset >= kl::kRegFirstInfo && offset <= kl::kRegFirstShdAddr);
         const ApbResult read = bench.access(false, offset, bench.rng.u32());
         mismatches += bench.out.mismatch;
@@ -1363,6 +1380,242 @@ bool test_shadow_reset() {
     return bench.ok();
 }
 
+// Steps until the model's pending self-test is consumed (the model is the reference for the
+// applied cycle); returns false if it stays pending for the limit.
+bool step_until_applied(Bench& bench, uint64_t limit) {
+    for (uint64_t i = 0; i < limit; ++i) {
+        bench.step();
+        if (!bench.model.inj_pending()) return true;
+    }
+    return false;
+}
+
+uint32_t check_units(uint32_t check) { return check & 0x3F3Fu; }
+bool check_rails_equal(uint32_t check) { return ((check >> 16) & 1u) == ((check >> 17) & 1u); }
+
+// Self-test of every compared bit in unit A only and in unit B only, with and without INJ_ERR:
+// STATUS.CMP_FAULT one cycle after the results disagree, mismatch only with unit A inverted,
+// the error outputs only with INJ_ERR, COUNT and the record unchanged (Self-test, Cross-check).
+bool test_single_unit_selftest() {
+    Bench bench("lockstep_single_unit_selftest", g_seed);
+    bench.predict = false;   // the self-test's mismatches are checked here and by the model
+    bench.mem.grant_probability = 0.8;
+    start_random(bench);
+    const int cmp_w = bench.params.cmp_w();
+    uint64_t tests = 0;
+    uint64_t right_tests = 0;
+    uint64_t faults_seen[2] = {};
+    for (int unit = 0; unit < 2 && bench.ok(); ++unit) {
+        for (int index = 0; index < cmp_w && bench.ok(); ++index) {
+            const bool inj_err = ((index + unit) & 1) != 0;
+            const uint32_t only = unit == 0 ? kl::kInjOnlyA : kl::kInjOnlyB;
+            bench.apb_write(kl::kRegCtrl, kl::kCtrlReset | (inj_err ? kl::kCtrlInjErr : 0));
+            int bit = 0;
+            const int field = kl::field_of_index(bench.params, index, &bit);
+            const uint32_t fields = 1u << field;
+            bench.apb_write(kl::kRegInject, kl::kInjArm | only | uint32_t(index));
+            ++tests;
+            if (!step_until_applied(bench, 20000)) {
+                bench.fail("single-unit self-test of bit " + std::to_string(index) + " never applied");
+                break;
+            }
+            bool right = true;
+            // Cycle t + 1: unit A's result shows the field only if unit A was inverted.
+            bench.step();
+            const uint32_t want_fields = unit == 0 ? fields : 0;
+            if (bench.last_out.mismatch_fields != want_fields || bench.last_out.mismatch != (want_fields != 0)) {
+                right = bench.fail("single-unit self-test of bit " + std::to_string(index) + " unit " +
+                                   std::to_string(unit) + ": mismatch_fields wrong in the cycle after");
+            }
+            if (bench.last_out.lockstep_error != inj_err) {
+                right = bench.fail("lockstep_error after an injected event against INJ_ERR");
+            }
+            // Cycle t + 2: the comparator fault is recorded.
+            bench.step();
+            if (bench.last_out.lockstep_error != inj_err) right = bench.fail("lockstep_error after the fault");
+            const bool pair_equal = bench.last_out.lockstep_error_p == bench.last_out.lockstep_error_n;
+            if (pair_equal != inj_err) right = bench.fail("two-rail pair after a single-unit self-test");
+            const uint32_t status = kl::kStatusInjected | kl::kStatusCmpFault | (inj_err ? kl::kStatusError : 0);
+            right = expect_read(bench, kl::kRegStatus, status, "STATUS after a single-unit self-test") && right;
+            right = expect_read(bench, kl::kRegCount, 0, "COUNT after a single-unit self-test") && right;
+            right = expect_read(bench, kl::kRegFirstInfo, 0, "FIRST_INFO after a single-unit self-test") && right;
+            right = expect_read(bench, kl::kRegInject, uint32_t(index) | only | (fields << 16),
+                                "INJECT after a single-unit self-test") && right;
+            const ApbResult check = bench.apb_read(kl::kRegCheck);
+            if (check_units(check.rdata) != 0) right = bench.fail("CHECK units not idle after the self-test");
+            if (check_rails_equal(check.rdata) != inj_err) right = bench.fail("CHECK rails against the error");
+            if (right) {
+                ++right_tests;
+                ++faults_seen[unit];
+            }
+            bench.apb_write(kl::kRegStatus, kl::kStatusAll);
+        }
+    }
+    figure("single-unit self-tests right (unit A and unit B)", double(right_tests), "tests",
+           right_tests == tests && tests == uint64_t(2 * cmp_w));
+    figure("comparator faults after unit A only", double(faults_seen[0]), "bits", faults_seen[0] == uint64_t(cmp_w));
+    figure("comparator faults after unit B only", double(faults_seen[1]), "bits", faults_seen[1] == uint64_t(cmp_w));
+    print_flip_figures(bench);
+    return bench.ok();
+}
+
+// Polls INJECT until PENDING reads 0; false after the limit of reads.
+bool wait_not_pending(Bench& bench, int reads) {
+    for (int i = 0; i < reads; ++i) {
+        if (!(bench.apb_read(kl::kRegInject).rdata & kl::kInjArm)) return true;
+    }
+    return bench.fail("INJECT.PENDING still set");
+}
+
+// The boot self-test of the specification, step by step, with every expected value typed in
+// from its table; run on the GCD routine and on random programs.
+bool test_boot_selftest() {
+    Bench bench("lockstep_boot_selftest", g_seed);
+    bench.predict = false;
+    Gcd gcd;
+    if (!load_gcd(gcd)) return bench.fail("cannot read the GCD listing or its pairs");
+    const kl::Params& params = bench.params;
+    const int widths[5] = {1, params.addr_w, 4, 32, params.aux_w};
+    const int bases[5] = {0, 1, 1 + params.addr_w, 5 + params.addr_w, 37 + params.addr_w};
+    uint64_t sequences = 0;
+    uint64_t right = 0;
+    for (int round = 0; round < 12 && bench.ok(); ++round) {
+        if (round % 2 == 0) {
+            start(bench, gcd.image, gcd.entry);
+        } else {
+            start_random(bench);
+        }
+        bench.run(uint64_t(params.delay) + bench.rng.below(50));
+        const int aux_index = bases[4] + int(bench.rng.below(uint32_t(params.aux_w)));
+        bool ok = true;
+        // Step 1.
+        bench.apb_write(kl::kRegCtrl, 0x3);
+        bench.apb_write(kl::kRegStatus, 0xF);
+        ok = expect_read(bench, kl::kRegStatus, 0, "step 1 STATUS") && ok;
+        uint32_t check = bench.apb_read(kl::kRegCheck).rdata;
+        if (check_rails_equal(check) || check_units(check) != 0) ok = bench.fail("step 1 CHECK");
+        // Step 2: one bit of each field, both units.
+        for (int field = 0; field < 5; ++field) {
+            const int index = bases[field] + int(bench.rng.below(uint32_t(widths[field])));
+            bench.apb_write(kl::kRegInject, kl::kInjArm | uint32_t(index));
+            ok = wait_not_pending(bench, 20000) && ok;
+            ok = expect_read(bench, kl::kRegStatus, kl::kStatusInjected, "step 2 STATUS") && ok;
+            const uint32_t inject = bench.apb_read(kl::kRegInject).rdata;
+            if (((inject >> 16) & 0x1F) != (1u << field)) ok = bench.fail("step 2 INJ_FIELDS");
+            bench.apb_write(kl::kRegStatus, 0x2);
+        }
+        // Steps 3 and 4: one unit against the other.
+        for (uint32_t only : {kl::kInjOnlyA, kl::kInjOnlyB}) {
+            bench.apb_write(kl::kRegInject, kl::kInjArm | only | uint32_t(aux_index));
+            ok = wait_not_pending(bench, 100) && ok;
+            ok = expect_read(bench, kl::kRegStatus, kl::kStatusInjected | kl::kStatusCmpFault,
+                             only == kl::kInjOnlyA ? "step 3 STATUS" : "step 4 STATUS") && ok;
+            bench.apb_write(kl::kRegStatus, 0xA);
+        }
+        if (bench.last_out.lockstep_error) ok = bench.fail("lockstep_error before step 5");
+        // Step 5: the comparator fault with INJ_ERR sets the error and makes the pair equal.
+        bench.apb_write(kl::kRegCtrl, 0x7);
+        bench.apb_write(kl::kRegInject, kl::kInjArm | kl::kInjOnlyA | uint32_t(aux_index));
+        ok = wait_not_pending(bench, 100) && ok;
+        const ApbResult status5 = bench.apb_read(kl::kRegStatus);
+        if (!(status5.rdata & kl::kStatusError)) ok = bench.fail("step 5 STATUS without ERROR");
+        check = bench.apb_read(kl::kRegCheck).rdata;
+        if (!check_rails_equal(check)) ok = bench.fail("step 5 CHECK rails differ");
+        if (!bench.last_out.lockstep_error) ok = bench.fail("step 5 lockstep_error low");
+        if (bench.last_out.lockstep_error_p != bench.last_out.lockstep_error_n) ok = bench.fail("step 5 pair");
+        bench.apb_write(kl::kRegStatus, 0xF);
+        // Step 6.
+        bench.apb_write(kl::kRegCtrl, 0x3);
+        ok = expect_read(bench, kl::kRegStatus, 0, "step 6 STATUS") && ok;
+        ok = expect_read(bench, kl::kRegCount, 0, "step 6 COUNT") && ok;
+        check = bench.apb_read(kl::kRegCheck).rdata;
+        if (check_rails_equal(check)) ok = bench.fail("step 6 CHECK rails equal");
+        if (bench.last_out.lockstep_error) ok = bench.fail("step 6 lockstep_error high");
+        ++sequences;
+        if (ok) ++right;
+    }
+    figure("boot self-test sequences read as specified", double(right), "runs", right == sequences && sequences > 0);
+    print_flip_figures(bench);
+    return bench.ok();
+}
+
+// INJECT with both unit bits is ignored; a clear of STATUS.CMP_FAULT and STATUS.ERROR in the
+// cycle of a comparator fault loses to the event; CHECK in the cycle the results disagree.
+bool test_inject_races() {
+    Bench bench("lockstep_inject_races", g_seed);
+    bench.predict = false;
+    start_random(bench);
+    const kl::Params& params = bench.params;
+    const int aux_base = 37 + params.addr_w;
+    uint64_t ignored_right = 0;
+    uint64_t races_right = 0;
+    uint64_t checks_right = 0;
+    for (int round = 0; round < 60 && bench.ok(); ++round) {
+        bench.run(bench.rng.below(20));
+        // Both unit bits: nothing changes, a pending self-test stays pending.
+        const int wdata_index = 5 + params.addr_w + int(bench.rng.below(32));
+        const bool pending_before = bench.rng.chance(0.5);
+        if (pending_before) {
+            bench.apb_write(kl::kRegCtrl, kl::kCtrlAuxEn);   // keep the write-data test from alarming
+            bench.apb_write(kl::kRegInject, kl::kInjArm | uint32_t(wdata_index));
+        }
+        const uint32_t before = bench.apb_read(kl::kRegInject).rdata;
+        bench.apb_write(kl::kRegInject, kl::kInjArm | kl::kInjOnlyA | kl::kInjOnlyB | uint32_t(aux_base));
+        const uint32_t after = bench.apb_read(kl::kRegInject).rdata;
+        const bool still = ((after >> 8) & 1) != 0;
+        if ((after & 0x317F) != (before & 0x317F) && !(pending_before && !still)) {
+            bench.fail("INJECT with both unit bits changed the register");
+        } else {
+            ++ignored_right;
+        }
+        bench.apb_write(kl::kRegInject, 0);
+        bench.apb_write(kl::kRegCtrl, kl::kCtrlReset);
+        bench.run(3);
+        bench.apb_write(kl::kRegStatus, kl::kStatusAll);
+        // A single-unit aux self-test is applied in the cycle after the write's access (t); the
+        // results disagree in t + 1, where the next access phase falls.
+        const int unit = int(bench.rng.below(3));   // 0: A only, 1: B only, 2: both
+        const uint32_t only = unit == 0 ? kl::kInjOnlyA : unit == 1 ? kl::kInjOnlyB : 0;
+        const bool inj_err = bench.rng.chance(0.5);
+        bench.apb_write(kl::kRegCtrl, kl::kCtrlReset | (inj_err ? kl::kCtrlInjErr : 0));
+        bench.apb_write(kl::kRegInject, kl::kInjArm | only | uint32_t(aux_base + int(bench.rng.below(uint32_t(params.aux_w)))));
+        if (bench.rng.chance(0.5)) {
+            const uint32_t check = bench.apb_read(kl::kRegCheck).rdata;
+            const uint32_t want = (unit != 1 ? 0x30u : 0u) | (unit != 0 ? 0x3000u : 0u);
+            if (check_units(check) != want) {
+                bench.fail("CHECK in the cycle after a self-test: 0x" + std::to_string(check));
+            } else {
+                ++checks_right;
+            }
+            bench.run(2);
+            if (unit != 2) {
+                const uint32_t status = kl::kStatusInjected | kl::kStatusCmpFault | (inj_err ? kl::kStatusError : 0);
+                expect_read(bench, kl::kRegStatus, status, "STATUS after a single-unit self-test");
+            } else {
+                expect_read(bench, kl::kRegStatus, kl::kStatusInjected | (inj_err ? kl::kStatusError : 0),
+                            "STATUS after a both-unit self-test");
+            }
+        } else {
+            bench.apb_write(kl::kRegStatus, kl::kStatusCmpFault | kl::kStatusError);
+            bench.run(2);
+            // Both units: the clear takes the error of the injected event; one unit: the
+            // comparator fault of the clearing cycle sets both bits again (ERROR with INJ_ERR).
+            uint32_t status = kl::kStatusInjected;
+            if (unit != 2) status |= kl::kStatusCmpFault | (inj_err ? kl::kStatusError : 0);
+            if (expect_read(bench, kl::kRegStatus, status, "STATUS after a clear in the cycle of a comparator fault")) {
+                ++races_right;
+            }
+        }
+        bench.apb_write(kl::kRegStatus, kl::kStatusAll);
+        bench.apb_write(kl::kRegCtrl, kl::kCtrlReset);
+    }
+    figure("INJECT writes with both unit bits ignored", double(ignored_right), "writes", ignored_right == 60);
+    figure("clears in the cycle of a comparator fault, event wins", double(races_right), "rounds", races_right > 0);
+    figure("CHECK reads in the cycle after a self-test", double(checks_right), "reads", checks_right > 0);
+    print_flip_figures(bench);
+    return bench.ok();
+}
+
 struct TestCase {
     const char* name;
     bool (*run)();
@@ -1387,6 +1640,9 @@ const TestCase kTests[] = {
     {"lockstep_directed_selftest", test_directed_selftest},
     {"lockstep_directed_apb", test_directed_apb},
     {"lockstep_shadow_reset", test_shadow_reset},
+    {"lockstep_single_unit_selftest", test_single_unit_selftest},
+    {"lockstep_boot_selftest", test_boot_selftest},
+    {"lockstep_inject_races", test_inject_races},
 };
 
 }  // namespace

@@ -1,7 +1,9 @@
-# kite_lockstep block-level tests: the bench, cores and reference model compiled once into a
-# library, linked into one Verilator build per DELAY from 0 to 3; the DELAY 1 build also has
-# every other parameter away from its default, with a 3-bit count for saturation. Every test
-# of every build runs from random initial state; the reset test on several seeds.
+# kite_lockstep tests: the bench, cores and reference model compiled once into a library,
+# linked into one Verilator build per DELAY from 0 to 3; the DELAY 1 build also has every other
+# parameter away from its default, with a 3-bit count for saturation. Unit tests build
+# kl_compare, kl_delay_line (every DEPTH, two widths) and kl_regs (two parameter sets) alone as
+# Verilator tops. Every test of every build runs from random initial state; the reset test on
+# several seeds.
 KL_TB_DIR := tests/kite_lockstep
 KL_RTL := $(shell cat rtl/kite_lockstep/kite_lockstep.f 2>/dev/null)
 KL_SVA := $(shell cat rtl/kite_lockstep/sva/kite_lockstep_sva.f 2>/dev/null)
@@ -70,12 +72,54 @@ $(KL_UNIT_COMPARE): $(KL_TB_DIR)/unit_compare.cpp $(KL_TB_DIR)/kl_model.cpp $(KL
 		-o Vkl_compare -CFLAGS -I$(CURDIR)/$(KL_TB_DIR) $(filter %kl_compare.v,$(KL_RTL)) \
 		$(filter %kl_compare_sva.sv,$(KL_SVA)) $(KL_TB_DIR)/unit_compare.cpp $(KL_TB_DIR)/kl_model.cpp
 
+# Unit tests of kl_delay_line alone as a Verilator top: every DEPTH from 0 to 3 at two widths
+# (the input line's IN_W default and the output line's CMP_W default), RESET_VALUE with the
+# core-reset bit and bit 0 set, with its bound checker.
+KL_DL_WIDTHS := 35 75
+KL_DL_DEPTHS := 0 1 2 3
+define KL_DL_RULE
+$(BUILD)/kite_lockstep/unit_dl_$(1)_$(2)/Vkl_delay_line: $(KL_TB_DIR)/unit_delay_line.cpp \
+		rtl/kite_lockstep/kl_delay_line.v $(KL_SVA) rtl/kite_lockstep/kl_defs.vh
+	@mkdir -p $$(dir $$@)
+	$(VERILATOR) $(VL_SIM_FLAGS) $$(dir $$@) -Irtl/kite_lockstep -Irtl/common --top-module kl_delay_line \
+		-o Vkl_delay_line -GWIDTH=$(1) -GDEPTH=$(2) "-GRESET_VALUE=$(1)'h400000001" \
+		-CFLAGS -DUNIT_WIDTH=$(1) -CFLAGS -DUNIT_DEPTH=$(2) rtl/kite_lockstep/kl_delay_line.v \
+		$(filter %kl_delay_line_sva.sv,$(KL_SVA)) $(KL_TB_DIR)/unit_delay_line.cpp
+endef
+$(foreach width,$(KL_DL_WIDTHS),$(foreach depth,$(KL_DL_DEPTHS),$(eval $(call KL_DL_RULE,$(width),$(depth)))))
+KL_DL_BINS := $(foreach width,$(KL_DL_WIDTHS),$(foreach depth,$(KL_DL_DEPTHS),\
+	$(BUILD)/kite_lockstep/unit_dl_$(width)_$(depth)/Vkl_delay_line))
+
+# Unit tests of kl_regs alone as a Verilator top, its compare inputs from a model of the two
+# units (results that disagree included), with its bound checker: default parameters, and
+# DELAY 0 with the other parameters away from their defaults and a 3-bit count.
+KL_REGS_BUILDS := r2 r0
+KL_REGS_PARAMS_r2 := DELAY=2
+KL_REGS_PARAMS_r0 := DELAY=0 ADDR_W=16 AUX_W=32 COUNT_W=3
+define KL_REGS_RULE
+$(BUILD)/kite_lockstep/unit_regs_$(1)/Vkl_regs: $(KL_TB_DIR)/unit_regs.cpp $(KL_TB_DIR)/kl_model.cpp \
+		$(KL_TB_DIR)/kl_model.h rtl/kite_lockstep/kl_regs.v $(KL_SVA) rtl/kite_lockstep/kl_defs.vh
+	@mkdir -p $$(dir $$@)
+	$(VERILATOR) $(VL_SIM_FLAGS) $$(dir $$@) -Irtl/kite_lockstep -Irtl/common --top-module kl_regs \
+		-o Vkl_regs $$(addprefix -G,$(KL_REGS_PARAMS_$(1))) -CFLAGS -I$(CURDIR)/$(KL_TB_DIR) \
+		$$(addprefix -CFLAGS -DHARNESS_,$(KL_REGS_PARAMS_$(1))) rtl/kite_lockstep/kl_regs.v \
+		$(filter %kl_regs_sva.sv,$(KL_SVA)) $(KL_TB_DIR)/unit_regs.cpp $(KL_TB_DIR)/kl_model.cpp
+endef
+$(foreach build,$(KL_REGS_BUILDS),$(eval $(call KL_REGS_RULE,$(build))))
+KL_REGS_BINS := $(foreach build,$(KL_REGS_BUILDS),$(BUILD)/kite_lockstep/unit_regs_$(build)/Vkl_regs)
+KL_UNIT_BINS := $(KL_DL_BINS) $(KL_REGS_BINS)
+
 # Builds the binaries $(JOBS) at a time, then runs every test of every build, $(JOBS) at a
 # time and the longest first, one log each; a known issue reports its verdict without
 # failing. The reset test runs once per seed of KL_IDLE_SEEDS.
 .PHONY: test-kite_lockstep test-kite_lockstep-model test-kite_lockstep-params
 test-kite_lockstep: test-kite_lockstep-params
-	@$(MAKE) --no-print-directory -j$(JOBS) $(KL_BINS) $(KL_UNIT_COMPARE)
+	@$(MAKE) --no-print-directory -j$(JOBS) $(KL_BINS) $(KL_UNIT_COMPARE) $(KL_UNIT_BINS)
+	@for bin in $(KL_UNIT_BINS); do \
+		$$bin $(KL_RUN_ARGS) +verilator+seed+$(KL_SEED) > $$(dirname $$bin)/run.log 2>&1 \
+			&& grep -E "^(FIGURE|PASS)" $$(dirname $$bin)/run.log \
+			|| { grep -E "^(FIGURE|FAIL)" $$(dirname $$bin)/run.log | head -n 20; echo "FAIL $$bin"; exit 1; }; \
+	done
 	@$(KL_UNIT_COMPARE) $(KL_RUN_ARGS) +verilator+seed+$(KL_SEED) > $(dir $(KL_UNIT_COMPARE))run.log 2>&1 \
 		&& grep -E "^(FIGURE|PASS)" $(dir $(KL_UNIT_COMPARE))run.log \
 		|| { grep -E "^(FIGURE|FAIL)" $(dir $(KL_UNIT_COMPARE))run.log | head -n 20; echo "FAIL kl_compare unit"; exit 1; }
