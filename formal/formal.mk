@@ -85,8 +85,8 @@
 #   was first checked (core first cycle, bring-up accept cycle), reaches m_mem_we
 #       kite_guard window, window_small: window_no_write    kg_programmed_sva a_prog_no_window_write
 #                                                           (owner-based form); the same form:
-#                                                           twins_1_1.svh a_twin_window_no_write,
-#                                                           not yet bound
+#                                                           kg_formal_twins_sva (kg_twins_1_1.svh)
+#                                                           a_twin_window_no_write
 #   release 1.1: the run-time timeout limit takes exactly the legal TIMEOUT_LIMIT writes (of the
 #   register access; of the bring-up port itself in abort_port_small, TIMEOUT 4), the abort
 #   comes when the count reaches the limit in force (a change while waiting included),
@@ -96,11 +96,10 @@
 #                                                           kg_programmed_sva a_prog_limit,
 #                                                           a_prog_abort_at_limit,
 #                                                           a_prog_abort_exact, a_prog_abort_no_req;
-#                                                           from the port: twins_1_1.svh
-#                                                           a_twin_limit_value,
+#                                                           from the port: kg_formal_twins_sva
+#                                                           (kg_twins_1_1.svh) a_twin_limit_value,
 #                                                           a_twin_abort_at_limit,
-#                                                           a_twin_abort_at_held_limit, not yet
-#                                                           bound
+#                                                           a_twin_abort_at_held_limit
 #       kg_units watchdog_limit, watchdog_limit_small: limit_value, limit_count,
 #                                      limit_abort_at_limit, limit_abort_exact, limit_in_range
 #                                                           kg_programmed_sva a_prog_limit,
@@ -110,9 +109,10 @@
 #   (ADDR_W 16, RAM_BYTES_LOG2 10, TIMEOUT 17, TRACE_DEPTH 4, PROTECT_TOP 32 in watch_mid; the
 #   smallest widths in watch_small)
 #       kite_guard watch_mid, watch_small: watch_port_equal, watch_core_equal, watch_dbg_equal
-#                                                           twin text in formal/twins_1_1.svh
-#                                                           (a_twin_watch_port_unchanged), for
-#                                                           kg_formal_twins_sva; not yet bound
+#                                                           kg_formal_twins_sva (kg_twins_1_1.svh)
+#                                                           a_twin_watch_port_unchanged, weaker:
+#                                                           one copy, the port as the arbiter's
+#                                                           function of the checked request
 #
 # kite_guard cover_small (bounded cover, smtbmc) reaches the abort with a grant in the same
 # cycle, a bring-up TIMEOUT response, a blocked protected write, a protected write by a

@@ -1,7 +1,8 @@
 // kite-guard memory-port arbiter: owner choice and stability lock, request mux,
 // grant routing, abort application, data-phase return and the transaction record.
 // The core path through this unit is combinational; only the owner choice, the
-// data phase and the abort decision use registered state.
+// data phase and the abort decision use registered state. The enables are an
+// AND-OR of two owner selects computed in parallel, not a mux after the choice.
 
 module kg_arbiter #(
     parameter integer ADDR_W = 30
@@ -78,18 +79,35 @@ module kg_arbiter #(
   // m_mem_grant, so m_mem_req cannot form a loop through the memory.
   wire owner_dbg;
   wire owner_valid;
+  // Owner selects from registered state alone: the core owns the port when it
+  // requests and core_sel_r is high; the bring-up owns it when dbg_sel_fixed is
+  // high, or when dbg_sel_if_idle is high and the core does not request.
+  wire core_sel_r;
+  wire dbg_sel_fixed;
+  wire dbg_sel_if_idle;
+  wire core_active;
+  wire dbg_active;
+  wire issue_ok;
   wire port_granted;
   wire owner_complete;
   wire [2:0] owner_code;
-  wire [3:0] owner_we_sanitized;
   wire [3:0] owner_we_orig;
   wire [2:0] rec_code;
   wire [KG_REC_ADDR_W-1:0] rec_addr;
 
   assign owner_dbg = lock_reg ? owner_dbg_reg : (dreq_valid & ~(creq_valid & owner_dbg_reg));
 
-  assign owner_valid = owner_dbg ? dreq_valid : creq_valid;
-  assign owner_we_sanitized = owner_dbg ? dreq_we : creq_we;
+  // The same choice split by master: rule 1 (lock) and rule 2 (bring-up first
+  // unless it owned the previous cycle) give each select from registers, and
+  // only the bring-up's fallback term waits for the core's request.
+  assign core_sel_r = lock_reg ? ~owner_dbg_reg : (~dreq_valid | owner_dbg_reg);
+  assign dbg_sel_fixed = dreq_valid & (lock_reg ? owner_dbg_reg : ~owner_dbg_reg);
+  assign dbg_sel_if_idle = dreq_valid & ~lock_reg & owner_dbg_reg;
+  assign core_active = creq_valid & core_sel_r;
+  assign dbg_active = dbg_sel_fixed | (dbg_sel_if_idle & ~creq_valid);
+  assign issue_ok = ~abort_now;
+
+  assign owner_valid = core_active | dbg_active;
   assign owner_we_orig = owner_dbg ? dreq_we : creq_we_orig;
   // Refused bring-up requests never reach the arbiter, so a bring-up memory
   // request has no check code of its own.
@@ -97,18 +115,20 @@ module kg_arbiter #(
 
   // Memory port. The abort cycle drops the request so that a grant arriving in
   // that same cycle transfers nothing.
-  assign m_mem_req = owner_valid & ~abort_now;
+  assign m_mem_req = owner_valid & issue_ok;
   assign m_mem_addr = owner_dbg ? dreq_addr : creq_addr;
   assign m_mem_wdata = owner_dbg ? dreq_wdata : creq_wdata;
-  assign m_mem_we = m_mem_req ? owner_we_sanitized : 4'b0000;
+  // Equal to the owner's sanitized enables while m_mem_req is high and zero
+  // otherwise, since the two selects never hold together.
+  assign m_mem_we = ({4{core_active & issue_ok}} & creq_we) | ({4{dbg_active & issue_ok}} & dreq_we);
 
   assign port_granted = m_mem_req & m_mem_grant;
   // The owner completes on a memory grant or on the abort; the abort completes
   // it without a transfer.
   assign owner_complete = owner_valid & (port_granted | abort_now);
 
-  assign core_grant = ~owner_dbg & owner_complete;
-  assign dbg_done = owner_dbg & owner_complete;
+  assign core_grant = core_active & (port_granted | abort_now);
+  assign dbg_done = dbg_active & (port_granted | abort_now);
 
   // Next state.
   assign lock_next = m_mem_req & ~m_mem_grant;

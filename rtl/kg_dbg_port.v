@@ -1,5 +1,6 @@
-// Bring-up port front end: one accept slot, window decode and checks at accept,
-// register-window access, memory request towards the arbiter, response register.
+// Bring-up port front end: one accept slot, window decode and checks at accept
+// (protection and write-protect windows as they stand then), register-window
+// access, memory request towards the arbiter, response register.
 module kg_dbg_port #(
     parameter integer ADDR_W = 30,
     parameter integer RAM_BYTES_LOG2 = 13,
@@ -16,6 +17,9 @@ module kg_dbg_port #(
     output wire [31:0] s_dbg_rdata,
     output wire [1:0] s_dbg_rresp,
     input wire protect_armed,
+    input wire [1:0] win_enable,
+    input wire [2*(RAM_BYTES_LOG2-1)-1:0] win_base,
+    input wire [2*(RAM_BYTES_LOG2-1)-1:0] win_limit,
     output wire dreq_valid,
     output wire [ADDR_W-1:0] dreq_addr,
     output wire [3:0] dreq_we,
@@ -82,6 +86,7 @@ module kg_dbg_port #(
   wire cls_in_regs;
   wire [2:0] cls_code;
   wire [3:0] cls_we_safe;
+  wire cls_check_ok;
   wire regs_page_zero;
   wire regs_we_legal;
   reg [FEV_ADDR_W-1:0] fev_addr;
@@ -95,15 +100,20 @@ module kg_dbg_port #(
       .addr(s_dbg_addr),
       .we(s_dbg_we),
       .protect_armed(protect_armed),
+      .win_enable(win_enable),
+      .win_base(win_base),
+      .win_limit(win_limit),
       .in_ram(cls_in_ram),
       .in_regs(cls_in_regs),
       .code(cls_code),
-      .we_safe(cls_we_safe)
+      .we_safe(cls_we_safe),
+      .check_ok(cls_check_ok)
   );
 
   // A memory-kind request only ever carries legal enables, so the sanitized
-  // enables equal the requested ones and the slot keeps the requested ones.
-  wire unused_we_safe = &{1'b0, cls_we_safe};
+  // enables equal the requested ones and the slot keeps the requested ones; the
+  // accept decision is registered, off any port path, so it takes the code.
+  wire unused_we_safe = &{1'b0, cls_we_safe, cls_check_ok};
 
   // Registered state only: the slot is free and no bring-up read data is still
   // due. Held low in reset, as the reset edge clears the slot and would drop a

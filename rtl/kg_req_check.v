@@ -1,6 +1,7 @@
 // Core-side request checker: classifies the core request in the cycle it is
 // presented, tracks the last paused request (a write's data included) for the
-// hold rule and charges a hold break or a dropped request as PROTOCOL.
+// hold rule, charges a hold break or a dropped request as PROTOCOL, and builds
+// the write permit of the zero-latency path as a flat AND.
 module kg_req_check #(
     parameter integer ADDR_W = 30,
     parameter integer RAM_BYTES_LOG2 = 13,
@@ -14,6 +15,9 @@ module kg_req_check #(
     input wire [31:0] s_core_wdata,
     input wire core_grant,
     input wire protect_armed,
+    input wire [1:0] win_enable,
+    input wire [2*(RAM_BYTES_LOG2-1)-1:0] win_base,
+    input wire [2*(RAM_BYTES_LOG2-1)-1:0] win_limit,
     output wire creq_valid,
     output wire [ADDR_W-1:0] creq_addr,
     output wire [3:0] creq_we,
@@ -21,7 +25,8 @@ module kg_req_check #(
     output wire [31:0] creq_wdata,
     output reg [2:0] creq_code,
     output wire creq_first,
-    output wire creq_hold_break
+    output wire creq_hold_break,
+    output wire creq_permit
 );
   `include "kg_defs.vh"
 
@@ -37,10 +42,14 @@ module kg_req_check #(
   reg [3:0] held_we_reg;
   reg [31:0] held_wdata_reg;
   reg [2:0] held_code_reg;
+  // The held code's permit, registered beside it, so that a continuation's
+  // enables never wait for a compare of the held code.
+  reg held_permit_reg;
 
   wire [2:0] class_code;
-  // The core path takes only the code; the window flags and the classifier's
-  // own sanitized enables serve the bring-up port, whose classifier uses them.
+  wire class_ok;
+  // The core path takes only the code and the permit term; the window flags and
+  // the classifier's own sanitized enables serve the bring-up port's classifier.
   /* verilator lint_off UNUSEDSIGNAL */
   wire class_in_ram;
   wire class_in_regs;
@@ -52,6 +61,9 @@ module kg_req_check #(
   wire same_request;
   wire continuation;
   wire hold_break;
+  wire permit_fresh;
+  wire permit_held;
+  wire permit;
 
   kg_req_classify #(
       .ADDR_W(ADDR_W),
@@ -61,10 +73,14 @@ module kg_req_check #(
       .addr(s_core_addr_next),
       .we(s_core_we_next),
       .protect_armed(protect_armed),
+      .win_enable(win_enable),
+      .win_base(win_base),
+      .win_limit(win_limit),
       .in_ram(class_in_ram),
       .in_regs(class_in_regs),
       .code(class_code),
-      .we_safe(class_we_safe)
+      .we_safe(class_we_safe),
+      .check_ok(class_ok)
   );
 
   // A paused write holds its data too; a paused read's data carries nothing.
@@ -76,8 +92,9 @@ module kg_req_check #(
   assign continuation = paused_reg & s_core_req & same_request;
   assign hold_break = paused_reg & ~continuation;
 
-  // A continuation keeps its held code, so nothing (protection arming
-  // included) can change the check result of a request the memory has seen.
+  // A continuation keeps its held code, so nothing (protection arming and
+  // window changes included) can change the check result of a request the
+  // memory has seen. The code feeds only the record; the permit below decides.
   always @* begin
     if (!s_core_req) begin
       creq_code = KG_FAULT_NONE;
@@ -90,13 +107,23 @@ module kg_req_check #(
     end
   end
 
+  // The write permit is creq_code == NONE with a request, written as two
+  // AND terms chosen by the registered paused flag: a fresh request needs its
+  // classifier terms and no pending drop; a paused one needs to be the same
+  // request with a held permit. Each term is computed in parallel from the
+  // port and registers only.
+  assign permit_fresh = ~paused_reg & ~drop_pending_reg & class_ok;
+  assign permit_held = paused_reg & held_permit_reg & same_request;
+  assign permit = s_core_req & (permit_fresh | permit_held);
+
   assign creq_valid = s_core_req;
   assign creq_addr = s_core_addr_next;
   assign creq_we_orig = s_core_we_next;
   assign creq_wdata = s_core_wdata;
   // Without a request there is nothing to write: the sanitized enables are then
   // zero, so they never carry an illegal pattern, whatever the core drives.
-  assign creq_we = (s_core_req && creq_code == KG_FAULT_NONE) ? s_core_we_next : 4'b0000;
+  assign creq_we = s_core_we_next & {4{permit}};
+  assign creq_permit = permit;
   assign creq_first = s_core_req & ~continuation;
   assign creq_hold_break = hold_break;
 
@@ -119,10 +146,11 @@ module kg_req_check #(
 
   always @(posedge clk) begin
     if (core_paused) begin
-      held_addr_reg <= s_core_addr_next;
-      held_we_reg    <= s_core_we_next;
-      held_wdata_reg <= s_core_wdata;
-      held_code_reg  <= creq_code;
+      held_addr_reg   <= s_core_addr_next;
+      held_we_reg     <= s_core_we_next;
+      held_wdata_reg  <= s_core_wdata;
+      held_code_reg   <= creq_code;
+      held_permit_reg <= permit;
     end
   end
 endmodule

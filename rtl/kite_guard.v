@@ -1,6 +1,7 @@
 // kite-guard top level: memory-port guard and bring-up monitor between a
 // MIPS-I-class core and its byte-banked RAM. Holds the parameter checks, the
-// unit instances, the protection-armed flop and the free-running cycle counter.
+// unit instances, the protection-armed flop, the free-running cycle counter and
+// the event terms of the counters.
 
 module kite_guard #(
     parameter integer ADDR_W = 30,
@@ -50,6 +51,7 @@ module kite_guard #(
 
   localparam integer TIW = $clog2(TRACE_DEPTH);
   localparam integer TCW = $clog2(TRACE_DEPTH + 1);
+  localparam integer WBW = RAM_BYTES_LOG2 - 1;
 
   // Legal parameter ranges of the specification. The TIMEOUT limit keeps the
   // watchdog count inside the wait field of the transaction record.
@@ -105,6 +107,10 @@ module kite_guard #(
   wire [         3:0] creq_we_orig;
   wire [        31:0] creq_wdata;
   wire [         2:0] creq_code;
+  // The permit is inside creq_we; its own wire serves the bound checkers.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                creq_permit;
+  /* verilator lint_on UNUSEDSIGNAL */
   // The first-cycle and hold-break flags are observed only by the bound
   // checkers; no logic downstream of the request checker uses them.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -121,6 +127,9 @@ module kite_guard #(
   // Watchdog.
   wire                abort_now;
   wire [         8:0] wait_count;
+  wire [         8:0] timeout_limit;
+  wire                timeout_wr;
+  wire [        31:0] timeout_wdata;
 
   // Arbiter completions, data phase and record.
   wire                dbg_done;
@@ -150,6 +159,30 @@ module kite_guard #(
   wire [         1:0] trace_rd_word;
   wire [     TCW-1:0] trace_count;
   wire [        31:0] trace_rd_data;
+  wire                trace_triggered;
+  wire [         2:0] trace_filter;
+  wire [     TIW-1:0] trace_post;
+
+  // Write-protect windows and watchpoints, registered in the register block.
+  wire [         1:0] win_enable;
+  wire [   2*WBW-1:0] win_base;
+  wire [   2*WBW-1:0] win_limit;
+  wire [         9:0] watch_ctrl;
+  wire [2*ADDR_W-1:0] watch_addr;
+  wire [2*ADDR_W-1:0] watch_amask;
+  wire [        63:0] watch_data;
+  wire [        63:0] watch_dmask;
+  wire [         1:0] watch_hit;
+  wire [KG_FEV_W-1:0] fev_w;
+
+  // Event counters.
+  wire [         4:0] event_inc;
+  wire [         4:0] event_clear;
+  wire [       159:0] event_count;
+  wire                rec_owner_dbg;
+  wire                rec_timed_out;
+  wire                rec_is_write;
+  wire                rec_blocked_code;
 
   // Protection stays armed from the first synchronized boot_done until reset.
   assign protect_armed_next = protect_armed_reg | boot_done_sync;
@@ -180,6 +213,19 @@ module kite_guard #(
   assign fev_a[KG_FEV_CODE_LSB+:FEV_CODE_W] = fev_a_valid ? rec_code : KG_FAULT_NONE;
   assign fev_a[KG_FEV_VALID_BIT] = fev_a_valid;
 
+  // Counter events, each from one cycle's record or the pause output; the
+  // counter block adds nothing in reset, which clears it.
+  assign rec_owner_dbg = rec_data[KG_REC_OWNER_BIT];
+  assign rec_timed_out = rec_data[KG_REC_TIMED_OUT_BIT];
+  assign rec_is_write = (rec_data[KG_REC_WE_LSB+:REC_WE_W] != {REC_WE_W{1'b0}});
+  // A check code forces the enables to zero; TIMEOUT and NONE do not.
+  assign rec_blocked_code = (rec_code != KG_FAULT_NONE) & (rec_code != KG_FAULT_TIMEOUT);
+  assign event_inc[KG_CNT_CORE_GRANT] = rec_valid & ~rec_owner_dbg & ~rec_timed_out;
+  assign event_inc[KG_CNT_CORE_PAUSE] = s_core_pause & ~rst;
+  assign event_inc[KG_CNT_DBG_ACCESS] = rec_valid & rec_owner_dbg;
+  assign event_inc[KG_CNT_ABORT] = rec_valid & rec_timed_out;
+  assign event_inc[KG_CNT_BLOCKED] = rec_valid & rec_is_write & rec_blocked_code;
+
   kg_sync2 u_sync_boot (
       .clk(clk),
       .rst(rst),
@@ -200,6 +246,9 @@ module kite_guard #(
       .s_core_wdata(s_core_wdata),
       .core_grant(s_core_grant),
       .protect_armed(protect_armed_reg),
+      .win_enable(win_enable),
+      .win_base(win_base),
+      .win_limit(win_limit),
       .creq_valid(creq_valid),
       .creq_addr(creq_addr),
       .creq_we(creq_we),
@@ -207,7 +256,8 @@ module kite_guard #(
       .creq_wdata(creq_wdata),
       .creq_code(creq_code),
       .creq_first(creq_first),
-      .creq_hold_break(creq_hold_break)
+      .creq_hold_break(creq_hold_break),
+      .creq_permit(creq_permit)
   );
 
   kg_watchdog #(
@@ -217,8 +267,11 @@ module kite_guard #(
       .rst(rst),
       .port_req(m_mem_req),
       .port_grant(m_mem_grant),
+      .limit_wr(timeout_wr),
+      .limit_wdata(timeout_wdata),
       .abort_now(abort_now),
-      .wait_count(wait_count)
+      .wait_count(wait_count),
+      .limit(timeout_limit)
   );
 
   kg_arbiter #(
@@ -267,6 +320,9 @@ module kite_guard #(
       .s_dbg_we(s_dbg_we),
       .s_dbg_wdata(s_dbg_wdata),
       .protect_armed(protect_armed_reg),
+      .win_enable(win_enable),
+      .win_base(win_base),
+      .win_limit(win_limit),
       .dbg_done(dbg_done),
       .dbg_rdata_valid(dbg_rdata_valid),
       .dbg_rdata(dbg_rdata),
@@ -302,14 +358,19 @@ module kite_guard #(
       .reg_offset(reg_offset),
       .reg_wdata(reg_wdata),
       .fev_a(fev_a),
+      .fev_w(fev_w),
       .fev_b(fev_b),
       .rec_valid(rec_valid),
       .rec_wait(rec_data[KG_REC_WAIT_LSB+:KG_REC_WAIT_W]),
       .protect_armed(protect_armed_reg),
       .cycle_count(cycle_count_reg),
       .trace_frozen(trace_frozen),
+      .trace_triggered(trace_triggered),
       .trace_count(trace_count),
       .trace_rd_data(trace_rd_data),
+      .watch_hit(watch_hit),
+      .timeout_limit(timeout_limit),
+      .event_count(event_count),
       .reg_rdata(reg_rdata),
       .reg_decode_err(reg_decode_err),
       .fault(fault),
@@ -318,7 +379,20 @@ module kite_guard #(
       .trace_rearm(trace_rearm),
       .trace_freeze(trace_freeze),
       .trace_rd_index(trace_rd_index),
-      .trace_rd_word(trace_rd_word)
+      .trace_rd_word(trace_rd_word),
+      .trace_filter(trace_filter),
+      .trace_post(trace_post),
+      .win_enable(win_enable),
+      .win_base(win_base),
+      .win_limit(win_limit),
+      .watch_ctrl(watch_ctrl),
+      .watch_addr(watch_addr),
+      .watch_amask(watch_amask),
+      .watch_data(watch_data),
+      .watch_dmask(watch_dmask),
+      .timeout_wr(timeout_wr),
+      .timeout_wdata(timeout_wdata),
+      .event_clear(event_clear)
   );
 
   kg_trace #(
@@ -328,15 +402,43 @@ module kite_guard #(
       .rst(rst),
       .rec_valid(rec_valid),
       .rec_data(rec_data),
+      .fev_w(fev_w),
       .fev_b(fev_b),
       .fault_mask(fault_mask),
       .rearm(trace_rearm),
       .freeze(trace_freeze),
+      .filter(trace_filter),
+      .post_count(trace_post),
       .rd_index(trace_rd_index),
       .rd_word(trace_rd_word),
       .frozen(trace_frozen),
+      .triggered(trace_triggered),
       .count(trace_count),
       .rd_data(trace_rd_data)
+  );
+
+  kg_watch #(
+      .ADDR_W(ADDR_W)
+  ) u_watch (
+      .clk(clk),
+      .rst(rst),
+      .rec_valid(rec_valid),
+      .rec_data(rec_data),
+      .watch_ctrl(watch_ctrl),
+      .watch_addr(watch_addr),
+      .watch_amask(watch_amask),
+      .watch_data(watch_data),
+      .watch_dmask(watch_dmask),
+      .watch_hit(watch_hit),
+      .fev_w(fev_w)
+  );
+
+  kg_counters u_counters (
+      .clk(clk),
+      .rst(rst),
+      .event_inc(event_inc),
+      .event_clear(event_clear),
+      .event_count(event_count)
   );
 
 endmodule

@@ -29,6 +29,9 @@ module kg_cover #(
     input wire [2:0] fault_code,
     input wire trace_frozen,
     input wire protect_armed_reg,
+    input wire [1:0] win_enable,
+    input wire [2*(RAM_BYTES_LOG2-1)-1:0] win_base,
+    input wire [2*(RAM_BYTES_LOG2-1)-1:0] win_limit,
     input wire rec_valid,
     input wire [2:0] rec_code,
     input wire abort_now,
@@ -39,7 +42,21 @@ module kg_cover #(
     input wire reg_write,
     input wire reg_decode_err,
     input wire [7:0] fault_mask,
-    input wire [$clog2(TRACE_DEPTH+1)-1:0] trace_count
+    input wire [$clog2(TRACE_DEPTH+1)-1:0] trace_count,
+    input wire [7:0] reg_offset,
+    input wire [31:0] reg_wdata,
+    // Window control pairs {lock, enable}; only the lock bits are counted here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [3:0] win_ctrl,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire fev_w_valid,
+    input wire trace_triggered,
+    input wire trace_rearm,
+    input wire trace_rec_kept,
+    input wire trace_rec_passes,
+    input wire [8:0] timeout_limit,
+    input wire [4:0] event_inc,
+    input wire [4:0] event_clear
 );
   `include "kg_defs.vh"
   `include "sva/kg_sva_rules.svh"
@@ -77,6 +94,56 @@ module kg_cover #(
     armed_prev_reg <= protect_armed_reg;
   end
 
+  localparam integer WBW = RAM_BYTES_LOG2 - 1;
+  // A bring-up write into an enabled window is refused at accept, like a protected one.
+  logic dbg_window_write;
+  assign dbg_window_write = kg_window_write(
+      30'(s_dbg_addr),
+      s_dbg_we,
+      win_enable[0],
+      30'(win_base[0+:WBW]),
+      30'(win_limit[0+:WBW]),
+      ADDR_W,
+      RAM_BYTES_LOG2
+  ) || kg_window_write(
+      30'(s_dbg_addr),
+      s_dbg_we,
+      win_enable[1],
+      30'(win_base[WBW+:WBW]),
+      30'(win_limit[WBW+:WBW]),
+      ADDR_W,
+      RAM_BYTES_LOG2
+  );
+  logic core_window_write;
+  assign core_window_write = kg_window_write(
+      30'(s_core_addr_next),
+      s_core_we_next,
+      win_enable[0],
+      30'(win_base[0+:WBW]),
+      30'(win_limit[0+:WBW]),
+      ADDR_W,
+      RAM_BYTES_LOG2
+  ) || kg_window_write(
+      30'(s_core_addr_next),
+      s_core_we_next,
+      win_enable[1],
+      30'(win_base[WBW+:WBW]),
+      30'(win_limit[WBW+:WBW]),
+      ADDR_W,
+      RAM_BYTES_LOG2
+  );
+  logic reg_wr;
+  logic win_locked_write;
+  logic timeout_write;
+  logic timeout_write_legal;
+  assign reg_wr = reg_valid && reg_write;
+  assign win_locked_write = reg_wr && (
+      (win_ctrl[1] && (reg_offset inside {KG_REG_WIN0_CTRL, KG_REG_WIN0_BASE, KG_REG_WIN0_LIMIT}))
+      || (win_ctrl[3] && (reg_offset inside {KG_REG_WIN1_CTRL, KG_REG_WIN1_BASE,
+                                            KG_REG_WIN1_LIMIT})));
+  assign timeout_write = reg_wr && (reg_offset == KG_REG_TIMEOUT_LIMIT);
+  assign timeout_write_legal = timeout_write && (reg_wdata >= 32'd2) && (reg_wdata <= 32'(TIMEOUT));
+
   always_comb begin
     core_alias = kg_alias(30'(s_core_addr_next), ADDR_W, RAM_BYTES_LOG2);
     core_protected_word =
@@ -100,9 +167,15 @@ module kg_cover #(
     dbg_in_ram = kg_in_ram(30'(s_dbg_addr), ADDR_W);
     // A bring-up write the port accepts and will perform: in the RAM window and passing the
     // request checks with the protection state of its accept cycle, so not refused.
-    dbg_write_performed = (s_dbg_we != 4'b0000) && dbg_in_ram &&
-        (kg_check_code(30'(s_dbg_addr), s_dbg_we, protect_armed_reg, ADDR_W, RAM_BYTES_LOG2,
-                       PROTECT_TOP) == KG_FAULT_NONE);
+    dbg_write_performed = (s_dbg_we != 4'b0000) && dbg_in_ram && (kg_check_code_win(
+      30'(s_dbg_addr),
+      s_dbg_we,
+      protect_armed_reg,
+      dbg_window_write,
+      ADDR_W,
+      RAM_BYTES_LOG2,
+      PROTECT_TOP
+    ) == KG_FAULT_NONE);
     idle_now = s_dbg_grant && !s_dbg_rvalid && !dreq_valid && (wait_count == 9'd0) && !fault
         && !trace_frozen && (trace_count == '0);
   end
@@ -247,6 +320,72 @@ module kg_cover #(
   // Reset in operation and idle after reset.
   cp_reset_mid_pause :
   cover property (@(posedge clk) (!rst && s_core_pause) ##1 rst);
+  // Write-protect windows: a core write blocked in its first cycle, a refused bring-up write, a
+  // window enabled over a paused core write (which keeps its first cycle's result), a write to
+  // a locked window's register.
+  cp_win_core_blocked :
+  cover property (@(posedge clk) disable iff (rst)
+      core_window_write && !core_protected_word && core_write_out_as_read && core_recorded
+      && (rec_code == KG_FAULT_PROTECTED));
+  cp_win_dbg_blocked :
+  cover property (@(posedge clk) disable iff (rst)
+      s_dbg_req && s_dbg_grant && dbg_in_ram && dbg_window_write && kg_legal_we(
+      s_dbg_we
+  ) && !kg_alias(
+      30'(s_dbg_addr), ADDR_W, RAM_BYTES_LOG2
+  ));
+  cp_win_enabled_while_paused :
+  cover property (@(posedge clk) disable iff (rst)
+      (s_core_pause && (s_core_we_next != 4'b0000) && !core_window_write) ##1 (s_core_req
+      && !core_addr_changed && !core_we_changed && core_window_write));
+  cp_win_locked_write :
+  cover property (@(posedge clk) disable iff (rst) win_locked_write);
+
+  // Watchpoints: a hit reported and one masked, a hit on a record that carried a check code.
+  cp_watch_hit_reported :
+  cover property (@(posedge clk) disable iff (rst) fev_w_valid && fault_mask[KG_FAULT_WATCH]);
+  cp_watch_hit_masked :
+  cover property (@(posedge clk) disable iff (rst) fev_w_valid && !fault_mask[KG_FAULT_WATCH]);
+  cp_watch_with_code :
+  cover property (@(posedge clk) disable iff (rst)
+      (rec_valid && (rec_code != KG_FAULT_NONE)) ##1 fev_w_valid);
+
+  // Trace filter and post-trigger count.
+  cp_trace_filter_drop :
+  cover property (@(posedge clk) disable iff (rst)
+      rec_valid && !trace_frozen && !trace_rearm && !trace_rec_passes && !trace_rec_kept);
+  cp_trace_post_trigger :
+  cover property (@(posedge clk) disable iff (rst) trace_triggered && trace_rec_kept);
+  cp_trace_post_freeze :
+  cover property (@(posedge clk) disable iff (rst) trace_triggered ##1 (trace_frozen
+      && !trace_triggered));
+  cp_trace_trigger_filtered :
+  cover property (@(posedge clk) disable iff (rst)
+      !trace_triggered && trace_rec_kept && !trace_rec_passes);
+
+  // Run-time timeout limit.
+  cp_timeout_programmed :
+  cover property (@(posedge clk) disable iff (rst) abort_now && (32'(timeout_limit) != TIMEOUT));
+  cp_timeout_changed_while_waiting :
+  cover property (@(posedge clk) disable iff (rst)
+      m_mem_req && !m_mem_grant && timeout_write_legal && (32'(reg_wdata) != 32'(timeout_limit)));
+  cp_timeout_write_ignored :
+  cover property (@(posedge clk) disable iff (rst) timeout_write && !timeout_write_legal);
+
+  // Event counters: each one counting, and a clear in a cycle with its event.
+  cp_counter_core_grant :
+  cover property (@(posedge clk) disable iff (rst) event_inc[KG_CNT_CORE_GRANT]);
+  cp_counter_core_pause :
+  cover property (@(posedge clk) disable iff (rst) event_inc[KG_CNT_CORE_PAUSE]);
+  cp_counter_dbg_access :
+  cover property (@(posedge clk) disable iff (rst) event_inc[KG_CNT_DBG_ACCESS]);
+  cp_counter_abort :
+  cover property (@(posedge clk) disable iff (rst) event_inc[KG_CNT_ABORT]);
+  cp_counter_blocked :
+  cover property (@(posedge clk) disable iff (rst) event_inc[KG_CNT_BLOCKED]);
+  cp_counter_clear_with_event :
+  cover property (@(posedge clk) disable iff (rst) (event_clear & event_inc) != 5'b00000);
+
   cp_reset_mid_dbg :
   cover property (@(posedge clk) (!rst && dreq_valid) ##1 rst);
   cp_idle_after_reset :
@@ -282,6 +421,9 @@ bind kite_guard kg_cover #(
     .fault_code(fault_code),
     .trace_frozen(trace_frozen),
     .protect_armed_reg(protect_armed_reg),
+    .win_enable(win_enable),
+    .win_base(win_base),
+    .win_limit(win_limit),
     .rec_valid(rec_valid),
     .rec_code(rec_data[KG_REC_CODE_LSB+:3]),
     .abort_now(u_watchdog.abort_now),
@@ -292,5 +434,16 @@ bind kite_guard kg_cover #(
     .reg_write(reg_write),
     .reg_decode_err(reg_decode_err),
     .fault_mask(u_regs.fault_mask),
-    .trace_count(u_trace.count)
+    .trace_count(u_trace.count),
+    .reg_offset(reg_offset),
+    .reg_wdata(reg_wdata),
+    .win_ctrl(u_regs.win_ctrl_bus),
+    .fev_w_valid(fev_w[KG_FEV_VALID_BIT]),
+    .trace_triggered(u_trace.triggered),
+    .trace_rearm(trace_rearm),
+    .trace_rec_kept(u_trace.rec_kept),
+    .trace_rec_passes(u_trace.rec_passes),
+    .timeout_limit(u_watchdog.limit),
+    .event_inc(event_inc),
+    .event_clear(event_clear)
 );

@@ -12,6 +12,9 @@ module kg_dbg_port_sva #(
     input wire [3:0] s_dbg_we,
     input wire [31:0] s_dbg_wdata,
     input wire protect_armed,
+    input wire [1:0] win_enable,
+    input wire [2*(RAM_BYTES_LOG2-1)-1:0] win_base,
+    input wire [2*(RAM_BYTES_LOG2-1)-1:0] win_limit,
     input wire dbg_done,
     input wire dbg_rdata_valid,
     input wire [31:0] dbg_rdata,
@@ -62,6 +65,9 @@ module kg_dbg_port_sva #(
 
   logic accept;
   logic [2:0] class_code;
+  logic class_window_write;
+
+  localparam integer WBW = RAM_BYTES_LOG2 - 1;
   logic [1:0] decide_kind;
   logic [1:0] decide_resp;
   logic model_grant;
@@ -71,8 +77,32 @@ module kg_dbg_port_sva #(
     accept = s_dbg_req && s_dbg_grant;
     model_grant = !slot_full_reg && !dphase_reg;
     // Classifier model, evaluated with the protection state of the accept cycle.
-    class_code = kg_check_code(30'(s_dbg_addr), s_dbg_we, protect_armed, ADDR_W, RAM_BYTES_LOG2,
-                               PROTECT_TOP);
+    class_window_write = kg_window_write(
+      30'(s_dbg_addr),
+      s_dbg_we,
+      win_enable[0],
+      30'(win_base[0+:WBW]),
+      30'(win_limit[0+:WBW]),
+      ADDR_W,
+      RAM_BYTES_LOG2
+    ) || kg_window_write(
+      30'(s_dbg_addr),
+      s_dbg_we,
+      win_enable[1],
+      30'(win_base[WBW+:WBW]),
+      30'(win_limit[WBW+:WBW]),
+      ADDR_W,
+      RAM_BYTES_LOG2
+    );
+    class_code = kg_check_code_win(
+      30'(s_dbg_addr),
+      s_dbg_we,
+      protect_armed,
+      class_window_write,
+      ADDR_W,
+      RAM_BYTES_LOG2,
+      PROTECT_TOP
+    );
     // Decision table of the specification, first matching row.
     decide_kind = KindLocal;
     decide_resp = KG_RESP_DECODE;
@@ -237,6 +267,9 @@ bind kg_dbg_port kg_dbg_port_sva #(
     .s_dbg_we(s_dbg_we),
     .s_dbg_wdata(s_dbg_wdata),
     .protect_armed(protect_armed),
+    .win_enable(win_enable),
+    .win_base(win_base),
+    .win_limit(win_limit),
     .dbg_done(dbg_done),
     .dbg_rdata_valid(dbg_rdata_valid),
     .dbg_rdata(dbg_rdata),

@@ -5,7 +5,8 @@ module kg_formal_twins_sva #(
     parameter integer ADDR_W = 30,
     parameter integer RAM_BYTES_LOG2 = 13,
     parameter integer TRACE_DEPTH = 32,
-    parameter integer PROTECT_TOP = 0
+    parameter integer PROTECT_TOP = 0,
+    parameter integer TIMEOUT = 256
 ) (
     input wire clk,
     input wire rst,
@@ -19,6 +20,7 @@ module kg_formal_twins_sva #(
     input wire s_dbg_req,
     input wire [ADDR_W-1:0] s_dbg_addr,
     input wire [3:0] s_dbg_we,
+    input wire [31:0] s_dbg_wdata,
     input wire s_dbg_grant,
     input wire s_dbg_rvalid,
     input wire m_mem_req,
@@ -30,11 +32,19 @@ module kg_formal_twins_sva #(
     input wire [2:0] fault_code,
     input wire trace_frozen,
     input wire protect_armed_reg,
+    input wire [1:0] win_enable,
+    input wire [2*(RAM_BYTES_LOG2-1)-1:0] win_base,
+    input wire [2*(RAM_BYTES_LOG2-1)-1:0] win_limit,
     input wire rec_valid,
     input wire [95:0] rec_data,
     input wire abort_now,
     input wire [8:0] wait_count,
     input wire dreq_valid,
+    input wire [ADDR_W-1:0] dreq_addr,
+    input wire [3:0] dreq_we,
+    input wire [31:0] dreq_wdata,
+    input wire [3:0] creq_we,
+    input wire [8:0] timeout_limit,
     input wire dbg_rdata_valid,
     input wire [$clog2(TRACE_DEPTH+1)-1:0] trace_count
 );
@@ -111,14 +121,43 @@ module kg_formal_twins_sva #(
       .protocol_now(core_protocol_now)
   );
 
+  localparam integer WBW = RAM_BYTES_LOG2 - 1;
+  // A bring-up write into an enabled window is refused at accept, like a protected one.
+  logic dbg_window_write;
+  assign dbg_window_write = kg_window_write(
+      30'(s_dbg_addr),
+      s_dbg_we,
+      win_enable[0],
+      30'(win_base[0+:WBW]),
+      30'(win_limit[0+:WBW]),
+      ADDR_W,
+      RAM_BYTES_LOG2
+  ) || kg_window_write(
+      30'(s_dbg_addr),
+      s_dbg_we,
+      win_enable[1],
+      30'(win_base[WBW+:WBW]),
+      30'(win_limit[WBW+:WBW]),
+      ADDR_W,
+      RAM_BYTES_LOG2
+  );
+
   always_comb begin
     port_ungranted = m_mem_req && !m_mem_grant;
     core_read_continuation = core_continuation && (core_held_we == 4'b0000);
     owner_dbg = (ungranted_prev_reg && !rst_prev_reg) ? owner_dbg_prev_reg
         : (dreq_valid && !(s_core_req && owner_dbg_prev_reg));
-    dbg_ram_none = kg_in_ram(30'(s_dbg_addr), ADDR_W) &&
-        (kg_check_code(30'(s_dbg_addr), s_dbg_we, protect_armed_reg, ADDR_W, RAM_BYTES_LOG2,
-                       PROTECT_TOP) == KG_FAULT_NONE);
+    dbg_ram_none = kg_in_ram(
+      30'(s_dbg_addr), ADDR_W
+    ) && (kg_check_code_win(
+      30'(s_dbg_addr),
+      s_dbg_we,
+      protect_armed_reg,
+      dbg_window_write,
+      ADDR_W,
+      RAM_BYTES_LOG2,
+      PROTECT_TOP
+    ) == KG_FAULT_NONE);
     dbg_accept_memory = s_dbg_req && s_dbg_grant && dbg_ram_none;
     dbg_first_req = s_dbg_req && !host_waiting_reg;
     // The specification's idle, seen through the ports and the named instance ports; the grant
@@ -248,13 +287,16 @@ module kg_formal_twins_sva #(
       |-> !access_paused_reg)
   else $error("twin: core paused twice for one bring-up RAM access");
 
+  // Twins of the release 1.1 proofs: windows, run-time timeout limit, watch non-interference.
+  `include "sva/kg_twins_1_1.svh"
 endmodule
 
 bind kite_guard kg_formal_twins_sva #(
     .ADDR_W(ADDR_W),
     .RAM_BYTES_LOG2(RAM_BYTES_LOG2),
     .TRACE_DEPTH(TRACE_DEPTH),
-    .PROTECT_TOP(PROTECT_TOP)
+    .PROTECT_TOP(PROTECT_TOP),
+    .TIMEOUT(TIMEOUT)
 ) u_kg_formal_twins_sva (
     .clk(clk),
     .rst(rst),
@@ -268,6 +310,7 @@ bind kite_guard kg_formal_twins_sva #(
     .s_dbg_req(s_dbg_req),
     .s_dbg_addr(s_dbg_addr),
     .s_dbg_we(s_dbg_we),
+    .s_dbg_wdata(s_dbg_wdata),
     .s_dbg_grant(s_dbg_grant),
     .s_dbg_rvalid(s_dbg_rvalid),
     .m_mem_req(m_mem_req),
@@ -279,11 +322,19 @@ bind kite_guard kg_formal_twins_sva #(
     .fault_code(fault_code),
     .trace_frozen(trace_frozen),
     .protect_armed_reg(protect_armed_reg),
+    .win_enable(win_enable),
+    .win_base(win_base),
+    .win_limit(win_limit),
     .rec_valid(rec_valid),
     .rec_data(rec_data),
     .abort_now(u_watchdog.abort_now),
     .wait_count(u_watchdog.wait_count),
     .dreq_valid(u_dbg_port.dreq_valid),
+    .dreq_addr(u_dbg_port.dreq_addr),
+    .dreq_we(u_dbg_port.dreq_we),
+    .dreq_wdata(u_dbg_port.dreq_wdata),
+    .creq_we(u_req_check.creq_we),
+    .timeout_limit(u_watchdog.limit),
     .dbg_rdata_valid(u_arbiter.dbg_rdata_valid),
     .trace_count(u_trace.count)
 );

@@ -14,6 +14,9 @@ module kg_req_check_sva #(
     input wire [31:0] s_core_wdata,
     input wire core_grant,
     input wire protect_armed,
+    input wire [1:0] win_enable,
+    input wire [2*(RAM_BYTES_LOG2-1)-1:0] win_base,
+    input wire [2*(RAM_BYTES_LOG2-1)-1:0] win_limit,
     input wire creq_valid,
     input wire [ADDR_W-1:0] creq_addr,
     input wire [3:0] creq_we,
@@ -21,7 +24,8 @@ module kg_req_check_sva #(
     input wire [31:0] creq_wdata,
     input wire [2:0] creq_code,
     input wire creq_first,
-    input wire creq_hold_break
+    input wire creq_hold_break,
+    input wire creq_permit
 );
   `include "kg_defs.vh"
   `include "sva/kg_sva_rules.svh"
@@ -40,6 +44,9 @@ module kg_req_check_sva #(
   logic [3:0] held_we_reg;
   logic [31:0] held_wdata_reg;
   logic [2:0] held_code_reg;
+  logic model_window_write;
+
+  localparam integer WBW = RAM_BYTES_LOG2 - 1;
 
   logic model_alias;
   logic model_protected;
@@ -56,8 +63,32 @@ module kg_req_check_sva #(
     model_alias = kg_alias(30'(s_core_addr_next), ADDR_W, RAM_BYTES_LOG2);
     model_protected = kg_protected_hit(30'(s_core_addr_next), s_core_we_next, protect_armed, ADDR_W,
                                        RAM_BYTES_LOG2, PROTECT_TOP);
-    model_class_code = kg_check_code(30'(s_core_addr_next), s_core_we_next, protect_armed, ADDR_W,
-                                     RAM_BYTES_LOG2, PROTECT_TOP);
+    model_window_write = kg_window_write(
+      30'(s_core_addr_next),
+      s_core_we_next,
+      win_enable[0],
+      30'(win_base[0+:WBW]),
+      30'(win_limit[0+:WBW]),
+      ADDR_W,
+      RAM_BYTES_LOG2
+    ) || kg_window_write(
+      30'(s_core_addr_next),
+      s_core_we_next,
+      win_enable[1],
+      30'(win_base[WBW+:WBW]),
+      30'(win_limit[WBW+:WBW]),
+      ADDR_W,
+      RAM_BYTES_LOG2
+    );
+    model_class_code = kg_check_code_win(
+      30'(s_core_addr_next),
+      s_core_we_next,
+      protect_armed,
+      model_window_write,
+      ADDR_W,
+      RAM_BYTES_LOG2,
+      PROTECT_TOP
+    );
     // Address and enables held: the data alone then decides between continuation and break.
     model_same_place = paused_reg && s_core_req && (s_core_addr_next == held_addr_reg)
         && (s_core_we_next == held_we_reg);
@@ -112,6 +143,27 @@ module kg_req_check_sva #(
         "req_check: write enables %b forwarded into the protected region at %h",
         creq_we,
         s_core_addr_next
+    );
+
+  // A window write of a request first checked in this cycle never goes out; a paused one keeps
+  // the result of its first cycle, like a protected write across arming.
+  a_req_check_no_window_write :
+  assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
+      (model_first && model_window_write) |-> (creq_we == 4'b0000))
+  else
+    $error(
+        "req_check: write enables %b forwarded into an enabled window at %h",
+        creq_we,
+        s_core_addr_next
+    );
+
+  // The flat permit is exactly "a request with code NONE".
+  a_req_check_permit :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg)
+      creq_permit == (s_core_req && (creq_code == KG_FAULT_NONE)))
+  else
+    $error(
+        "req_check: creq_permit %b with request %b code %0d", creq_permit, s_core_req, creq_code
     );
 
   a_req_check_we_sanitized :
@@ -183,6 +235,10 @@ module kg_req_check_sva #(
   cover property (@(posedge clk) disable iff (rst) model_read_data_change);
   c_req_check_protect_during_pause :
   cover property (@(posedge clk) disable iff (rst) model_continuation && model_protected);
+  c_req_check_window_during_pause :
+  cover property (@(posedge clk) disable iff (rst) model_continuation && model_window_write);
+  c_req_check_window_blocked :
+  cover property (@(posedge clk) disable iff (rst) model_first && model_window_write);
 
 endmodule
 
@@ -199,6 +255,9 @@ bind kg_req_check kg_req_check_sva #(
     .s_core_wdata(s_core_wdata),
     .core_grant(core_grant),
     .protect_armed(protect_armed),
+    .win_enable(win_enable),
+    .win_base(win_base),
+    .win_limit(win_limit),
     .creq_valid(creq_valid),
     .creq_addr(creq_addr),
     .creq_we(creq_we),
@@ -206,5 +265,6 @@ bind kg_req_check kg_req_check_sva #(
     .creq_wdata(creq_wdata),
     .creq_code(creq_code),
     .creq_first(creq_first),
-    .creq_hold_break(creq_hold_break)
+    .creq_hold_break(creq_hold_break),
+    .creq_permit(creq_permit)
 );

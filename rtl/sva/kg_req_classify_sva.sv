@@ -1,4 +1,5 @@
-// Bound checker for kg_req_classify, from the specification's Request checks section.
+// Bound checker for kg_req_classify, from the specification's Request checks and Write-protect
+// windows sections.
 // The unit is combinational, so its rules are deferred immediate assertions.
 module kg_req_classify_sva #(
     parameter integer ADDR_W = 30,
@@ -8,10 +9,14 @@ module kg_req_classify_sva #(
     input wire [ADDR_W-1:0] addr,
     input wire [3:0] we,
     input wire protect_armed,
+    input wire [1:0] win_enable,
+    input wire [2*(RAM_BYTES_LOG2-1)-1:0] win_base,
+    input wire [2*(RAM_BYTES_LOG2-1)-1:0] win_limit,
     input wire in_ram,
     input wire in_regs,
     input wire [2:0] code,
-    input wire [3:0] we_safe
+    input wire [3:0] we_safe,
+    input wire check_ok
 );
   `include "kg_defs.vh"
   `include "sva/kg_sva_rules.svh"
@@ -20,11 +25,32 @@ module kg_req_classify_sva #(
   logic model_in_ram;
   logic model_in_regs;
   logic [2:0] model_code;
+  logic model_window_write;
+
+  localparam integer WBW = RAM_BYTES_LOG2 - 1;
 
   always_comb begin
     model_in_ram = kg_in_ram(30'(addr), ADDR_W);
     model_in_regs = kg_in_regs(30'(addr), ADDR_W);
-    model_code = kg_check_code(30'(addr), we, protect_armed, ADDR_W, RAM_BYTES_LOG2, PROTECT_TOP);
+    model_window_write = kg_window_write(
+      30'(addr),
+      we,
+      win_enable[0],
+      30'(win_base[0+:WBW]),
+      30'(win_limit[0+:WBW]),
+      ADDR_W,
+      RAM_BYTES_LOG2
+    ) || kg_window_write(
+      30'(addr),
+      we,
+      win_enable[1],
+      30'(win_base[WBW+:WBW]),
+      30'(win_limit[WBW+:WBW]),
+      ADDR_W,
+      RAM_BYTES_LOG2
+    );
+    model_code = kg_check_code_win(30'(addr), we, protect_armed, model_window_write, ADDR_W,
+                                   RAM_BYTES_LOG2, PROTECT_TOP);
   end
 
   a_classify_we_safe_legal :
@@ -46,6 +72,11 @@ module kg_req_classify_sva #(
         "classify: code %0d, priority order gives %0d (addr %h we %b)", code, model_code, addr, we
     );
 
+  // The flat permit term of the core path is the code's NONE, computed apart from it.
+  a_classify_check_ok :
+  assert final (check_ok == (code == KG_FAULT_NONE))
+  else $error("classify: check_ok %b with code %0d", check_ok, code);
+
   a_classify_windows :
   assert final ((in_ram == model_in_ram) && (in_regs == model_in_regs))
   else
@@ -61,8 +92,12 @@ bind kg_req_classify kg_req_classify_sva #(
     .addr(addr),
     .we(we),
     .protect_armed(protect_armed),
+    .win_enable(win_enable),
+    .win_base(win_base),
+    .win_limit(win_limit),
     .in_ram(in_ram),
     .in_regs(in_regs),
     .code(code),
-    .we_safe(we_safe)
+    .we_safe(we_safe),
+    .check_ok(check_ok)
 );

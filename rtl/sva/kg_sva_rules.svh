@@ -66,3 +66,24 @@ function automatic logic kg_write_data_held(
     input logic [3:0] held_enables, input logic [31:0] held_wdata, input logic [31:0] wdata);
   kg_write_data_held = (held_enables == 4'b0000) || (wdata == held_wdata);
 endfunction
+
+// A write into one write-protect window: RAM window, enables not zero, window enabled and
+// base <= RAM word index < limit (bounds zero-extended to 30 bits).
+function automatic logic kg_window_write(input logic [29:0] word_addr, input logic [3:0] enables,
+                                         input logic enable, input logic [29:0] base,
+                                         input logic [29:0] limit, input integer addr_w,
+                                         input integer ram_bytes_log2);
+  logic [29:0] word_index;
+  word_index = word_addr & ((30'd1 << (ram_bytes_log2 - 2)) - 30'd1);
+  kg_window_write = kg_in_ram(word_addr, addr_w) && (enables != 4'b0000) && enable &&
+      (word_index >= base) && (word_index < limit);
+endfunction
+
+// The check code with the windows: a window write is PROTECTED, after ILLEGAL_BE and ALIAS.
+function automatic logic [2:0] kg_check_code_win(
+    input logic [29:0] word_addr, input logic [3:0] enables, input logic armed,
+    input logic window_write, input integer addr_w, input integer ram_bytes_log2,
+    input integer protect_top);
+  kg_check_code_win = kg_check_code(word_addr, enables, armed, addr_w, ram_bytes_log2, protect_top);
+  if (kg_check_code_win == KG_FAULT_NONE && window_write) kg_check_code_win = KG_FAULT_PROTECTED;
+endfunction

@@ -39,6 +39,7 @@ module kite_guard_sva #(
     input wire boot_done_sync,
     input wire abort_now,
     input wire [8:0] wait_count,
+    input wire [8:0] timeout_limit,
     input wire dreq_valid,
     input wire [ADDR_W-1:0] dreq_addr,
     input wire [3:0] dreq_we,
@@ -275,10 +276,12 @@ module kite_guard_sva #(
   assert property (@(posedge clk) rst |=> (s_core_rdata == 32'd0))
   else $error("top: s_core_rdata %h in the cycle after a reset cycle", s_core_rdata);
 
+  // The abort cycle comes at the limit in force (TIMEOUT unless programmed lower); a limit
+  // lowered below a waiting request's count aborts it in the first cycle with the new limit.
   a_top_abort_at_timeout :
   assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
-      abort_now |-> ((32'(wait_count) == TIMEOUT) && !m_mem_req))
-  else $error("top: abort at count %0d, not at TIMEOUT %0d", wait_count, TIMEOUT);
+      abort_now |-> ((wait_count >= timeout_limit) && (32'(wait_count) <= TIMEOUT) && !m_mem_req))
+  else $error("top: abort at count %0d, not at the timeout limit %0d", wait_count, timeout_limit);
 
   a_top_idle_reset_held :
   assert property (@(posedge clk) rst [* IdleBound] |=> idle_now)
@@ -409,6 +412,7 @@ bind kite_guard kite_guard_sva #(
     .boot_done_sync(u_sync_boot.sync_out),
     .abort_now(u_watchdog.abort_now),
     .wait_count(u_watchdog.wait_count),
+    .timeout_limit(u_watchdog.limit),
     .dreq_valid(u_dbg_port.dreq_valid),
     .dreq_addr(u_dbg_port.dreq_addr),
     .dreq_we(u_dbg_port.dreq_we),

@@ -1,6 +1,6 @@
 # kg_counters: the five event counters. VPI loads a counter near its top so that saturation
-# is reached in a few cycles. No checker is bound unless one is named here.
-kg_counters_SVA ?=
+# is reached in a few cycles; the unit's bound checker is compiled in.
+kg_counters_SVA ?= rtl/sva/kg_counters_sva.sv
 
 UNIT_TESTS += kg_counters
 kg_counters_SRCS = rtl/kg_counters.v $(kg_counters_SVA)

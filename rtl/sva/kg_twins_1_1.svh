@@ -1,5 +1,5 @@
-// Concurrent twins of the release 1.1 formal properties (formal/kite_guard_props.sv,
-// formal/kg_watch_pair_props.sv), for inclusion in the body of kg_formal_twins_sva after its
+// Concurrent twins of the release 1.1 formal properties (kite_guard and watch-pair proofs),
+// included in the body of kg_formal_twins_sva after its
 // declarations. It reads the checker's own core_first, owner_dbg, port_ungranted and
 // seen_reset_reg, and needs the parameter TIMEOUT and these inputs besides the present ones:
 // s_dbg_wdata [31:0], timeout_limit [8:0] (u_watchdog.limit), dreq_addr [ADDR_W-1:0],
