@@ -1,5 +1,13 @@
 # kite-guard build: lint, elaboration and simulation tests.
 # Test fragments (tests/unit/*/test.mk, tests/top/test.mk) add their builds and runs.
+#
+# Build once: every simulation model of the guard's unit and top-level tests is built a single
+# time, with Verilator's line, expression and cover-property coverage compiled in (VL_COV), and
+# `make test` and `make coverage` share those binaries. Each run writes its counts under
+# $(BUILD)/coverage/data/<unit or build>/ and, once it has passed, leaves
+# $(BUILD)/coverage/data/<unit or build>.done. `make coverage` merges the data of every run whose
+# .done is newer than its binary; a run with no such data (never run, failed, or its binary
+# rebuilt since) is run again there, so a missing figure is never a pass.
 
 SHELL := /bin/bash
 VERILATOR ?= verilator
@@ -18,6 +26,13 @@ HDL_FORMATTED := rtl/kg_defs.vh rtl/sva/kg_sva_rules.svh $(RTL_SRCS) $(SVA_SRCS)
 VL_SIM_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
 	-Wno-fatal -Irtl -CFLAGS "-O1 -std=c++17" --Mdir
 
+# Coverage of a simulation model: $(1) its top module, where the hook that writes the counts at
+# final() binds. Each run names its data folder in KG_COV_DIR.
+COV_DIR = $(BUILD)/coverage
+COV_VFLAGS := --coverage-line --coverage-user --coverage-expr
+COV_HOOK := tests/coverage/kg_cov_save.sv tests/coverage/kg_cov_save.cpp
+VL_COV = $(COV_VFLAGS) +define+KG_COV_TOP=$(1) $(COV_HOOK)
+
 UNIT_TESTS :=
 EXTRA_TESTS :=
 # Targets of tests that fail and are listed in KNOWN_ISSUES.md: run and
@@ -30,15 +45,27 @@ all: lint test elab
 # $(1) test name; uses $(1)_SRCS, $(1)_CPP, and optionally $(1)_TOP (top module,
 # default the test name, so one unit can have several parameter variants),
 # $(1)_VFLAGS (e.g. -G overrides) and $(1)_ARGS from the unit's fragment.
+# Each run starts from an empty data folder; .done marks a run that passed and wrote counts.
+define UNIT_RUN
+	@rm -rf $(COV_DIR)/data/$(1) $(COV_DIR)/data/$(1).done && mkdir -p $(COV_DIR)/data/$(1)
+	KG_COV_DIR=$(abspath $(COV_DIR)/data/$(1)) $(BUILD)/unit/$(1)/V$(1) $$($(1)_ARGS)
+	@ls $(COV_DIR)/data/$(1)/*.dat > /dev/null 2>&1 || { echo "test-$(1): FAIL, no coverage data"; exit 1; }
+	@touch $(COV_DIR)/data/$(1).done
+endef
+
 define UNIT_RULES
 $(BUILD)/unit/$(1)/V$(1): $$($(1)_SRCS) $$($(1)_CPP) rtl/kg_defs.vh tests/unit/tb_unit.h \
-		rtl/sva/kg_sva_rules.svh
+		rtl/sva/kg_sva_rules.svh $(COV_HOOK)
 	@mkdir -p $(BUILD)/unit
 	$(VERILATOR) $(VL_SIM_FLAGS) $(BUILD)/unit/$(1) --top-module $$(or $$($(1)_TOP),$(1)) -o V$(1) \
-		$$($(1)_VFLAGS) $$($(1)_SRCS) $$($(1)_CPP)
+		$$(call VL_COV,$$(or $$($(1)_TOP),$(1))) $$($(1)_VFLAGS) $$($(1)_SRCS) $$($(1)_CPP)
 .PHONY: test-$(1)
 test-$(1): $(BUILD)/unit/$(1)/V$(1)
-	$(BUILD)/unit/$(1)/V$(1) $$($(1)_ARGS)
+$(call UNIT_RUN,$(1))
+# make coverage: the run again only when its data is missing or older than the binary.
+$(COV_DIR)/data/$(1).done: $(BUILD)/unit/$(1)/V$(1)
+	@echo "coverage: no current data of $(1), running it"
+$(call UNIT_RUN,$(1))
 endef
 
 include $(wildcard tests/unit/*/test.mk)

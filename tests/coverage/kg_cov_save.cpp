@@ -1,6 +1,7 @@
-// Coverage builds only: DPI side of kg_cov_save. Each model's counts go to a new file in
-// $KG_COV_DIR, since a harness may build several models, each with its own context; the file
-// name starts with the run's first argument (the test name of the top-level harness).
+// DPI side of kg_cov_save. Each model's counts go to a new file in $KG_COV_DIR, since a harness
+// may build several models, each with its own context; the file name starts with the run's first
+// argument (the test name of a harness that runs one test per process). Without KG_COV_DIR (a run
+// by hand) nothing is written; the coverage targets fail on a run that wrote no data.
 #include <unistd.h>
 
 #include <cctype>
@@ -35,7 +36,7 @@ extern "C" void kg_cov_save_write() {
     const char* dir = std::getenv("KG_COV_DIR");
     if (dir == nullptr || *dir == '\0') {
         std::fprintf(stderr, "kg_cov_save: KG_COV_DIR is not set, coverage not written\n");
-        std::abort();
+        return;
     }
     const std::string path = std::string(dir) + "/" + run_name() + "_" +
                              std::to_string(getpid()) + "_" + std::to_string(models_written++) +
