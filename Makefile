@@ -7,7 +7,8 @@
 # $(BUILD)/coverage/data/<unit or build>/ and, once it has passed, leaves
 # $(BUILD)/coverage/data/<unit or build>.done. `make coverage` merges the data of every run whose
 # .done is newer than its binary; a run with no such data (never run, failed, or its binary
-# rebuilt since) is run again there, so a missing figure is never a pass.
+# rebuilt since) is run again there, so a missing figure is never a pass. Companion blocks join
+# the rule through blocks.mk.
 
 SHELL := /bin/bash
 VERILATOR ?= verilator
@@ -23,8 +24,12 @@ HDL_FORMATTED := rtl/kg_defs.vh rtl/sva/kg_sva_rules.svh $(RTL_SRCS) $(SVA_SRCS)
 
 # Simulation builds: checkers on, random initial state wherever the test asks
 # for it at run time (+verilator+rand+reset+2).
-VL_SIM_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
-	-Wno-fatal -Irtl -CFLAGS "-O1 -std=c++17" --Mdir
+# VL_SIM_COV is empty except on the block binaries that blocks.mk instruments (a target-specific
+# value, so a rule made by $(call) must expand $$(VL_SIM_FLAGS) in its recipe); the output
+# folder follows --Mdir, so it stays the last flag.
+VL_SIM_COV :=
+VL_SIM_FLAGS = --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
+	-Wno-fatal -Irtl -CFLAGS "-O1 -std=c++17" $(VL_SIM_COV) --Mdir
 
 # Coverage of a simulation model: $(1) its top module, where the hook that writes the counts at
 # final() binds. Each run names its data folder in KG_COV_DIR.
@@ -68,8 +73,13 @@ $(COV_DIR)/data/$(1).done: $(BUILD)/unit/$(1)/V$(1)
 $(call UNIT_RUN,$(1))
 endef
 
+# The routed netlist of each companion block's pnr-<block> (blocks.mk), set before the test
+# fragments so that a block's gate-level test can name $(PNR_NETLIST_<block>) as a prerequisite.
+$(foreach block,$(sort $(BLOCKS_PENDING) $(patsubst tests/%/test.mk,%,$(wildcard tests/kite_*/test.mk))),\
+	$(eval PNR_NETLIST_$(block) = $$(BUILD)/pnr-$(block)/results/sky130hd/$(block)/base/6_final.v))
+
 include $(wildcard tests/unit/*/test.mk)
-# Companion blocks: each is listed in BLOCKS by its own fragment, blocks.mk below.
+# Companion blocks: their tests; BLOCKS (blocks.mk, below) lists the blocks that are built.
 include $(wildcard tests/kite_*/test.mk)
 include $(wildcard tests/model/test.mk)
 include $(wildcard tests/top/test.mk)
@@ -83,7 +93,8 @@ include blocks.mk
 $(foreach unit,$(UNIT_TESTS),$(eval $(call UNIT_RULES,$(unit))))
 
 test-unit: $(addprefix test-,$(UNIT_TESTS))
-test: test-unit $(EXTRA_TESTS) test-top test-known test-top-known $(addprefix test-,$(BLOCKS))
+# cov-test-<block> runs test-<block> and marks its coverage data current (blocks.mk).
+test: test-unit $(EXTRA_TESTS) test-top test-known test-top-known $(addprefix cov-test-,$(BLOCKS))
 
 test-known:
 	@for target in $(KNOWN_ISSUE_TARGETS); do \

@@ -1,5 +1,7 @@
 # Layout sign-off, a release step outside CI: the OpenROAD flow to a routed block,
 # then route, DRC, per-corner timing and port-delay checks and the gate-level tests.
+# The companion blocks' pnr-<block> (blocks.mk) reuse PNR_CELL_MODELS, GATE_CELL_FLAGS,
+# GATE_VL_FLAGS and flow/signoff_sta.tcl.
 PNR_DIR := $(BUILD)/pnr
 PNR_RESULTS := $(PNR_DIR)/results/sky130hd/kite_guard/base
 PNR_REPORTS := $(PNR_DIR)/reports/sky130hd/kite_guard/base
@@ -41,8 +43,8 @@ pnr-check:
 	@for file in $(PNR_RESULTS)/6_final.odb $(PNR_RESULTS)/6_final.sdc $(PNR_RESULTS)/6_final.spef \
 		$(PNR_LOGS)/5_2_route.json $(PNR_REPORTS)/synth_stat.txt; do \
 		test -s $$file || { echo "pnr-check: FAIL, missing $$file"; exit 1; }; done
-	KG_ODB=$(PNR_RESULTS)/6_final.odb KG_SDC=$(PNR_RESULTS)/6_final.sdc KG_SPEF=$(PNR_RESULTS)/6_final.spef \
-		KG_SLOW_LIB=$(PNR_LIB_DIR)/sky130_fd_sc_hd__ss_100C_1v60.lib \
+	KG_GUARD_FIGURES=1 KG_ODB=$(PNR_RESULTS)/6_final.odb KG_SDC=$(PNR_RESULTS)/6_final.sdc \
+		KG_SPEF=$(PNR_RESULTS)/6_final.spef KG_SLOW_LIB=$(PNR_LIB_DIR)/sky130_fd_sc_hd__ss_100C_1v60.lib \
 		KG_FAST_LIB=$(PNR_LIB_DIR)/sky130_fd_sc_hd__ff_n40C_1v95.lib \
 		openroad -exit -no_init -no_splash flow/signoff_sta.tcl > $(PNR_DIR)/signoff.log 2>&1 \
 		|| { tail -n 20 $(PNR_DIR)/signoff.log; echo "pnr-check: FAIL, sign-off sta did not finish"; exit 1; }

@@ -1,8 +1,12 @@
 # Layout sign-off on the final database: unrouted nets, setup and hold worst slack
-# per corner, the combinational core-path budget, the clock period and port delays.
-# Inputs from the environment: KG_ODB, KG_SDC, KG_SPEF, KG_SLOW_LIB, KG_FAST_LIB.
+# per corner, the combinational feed-through budget, clock periods and port delays.
+# Inputs from the environment: KG_ODB, KG_SDC, KG_SPEF, KG_SLOW_LIB, KG_FAST_LIB;
+# KG_GUARD_FIGURES=1 for kite_guard: its 20 ns clk, its core path (which must exist)
+# and its size targets. A companion block's periods are those of its constraints.
 # Each result is a FIGURE line (or FAIL); SIGNOFF DONE marks a complete run.
 set clock_period_ns 20.0
+set guard [expr {[info exists ::env(KG_GUARD_FIGURES)] && $::env(KG_GUARD_FIGURES) eq "1"}]
+set path_name [expr {$guard ? "core path" : "feed-through path"}]
 set failures 0
 proc figure {name value target ok} {
   global failures
@@ -28,15 +32,25 @@ foreach net [[ord::get_db_block] getNets] {
 figure "unrouted nets" $unrouted 0 [expr {$unrouted == 0}]
 
 # The clock stays the specification's, never relaxed.
-set period [get_property [get_clocks clk] period]
-figure "clock period ns" $period $clock_period_ns [expr {abs($period - $clock_period_ns) < 1e-6}]
+if {$guard} {
+  set period [get_property [get_clocks clk] period]
+  figure "clock period ns" $period $clock_period_ns [expr {abs($period - $clock_period_ns) < 1e-6}]
+} else {
+  foreach clock [all_clocks] {
+    puts "FIGURE clock [get_name $clock] period ns [get_property $clock period]"
+  }
+}
+set clock_ports {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] { lappend clock_ports [get_full_name $source] }
+}
 
-# Every port but the clock carries a delay; boot_done also has its false path.
+# Every port but a clock carries a delay; the guard's boot_done also has its false path.
 set sdc_text [read [open $::env(KG_SDC)]]
 set missing {}
 foreach bterm [[ord::get_db_block] getBTerms] {
   set name [$bterm getName]
-  if {$name eq "clk" || [$bterm getSigType] in {POWER GROUND}} { continue }
+  if {[lsearch -exact $clock_ports $name] >= 0 || [$bterm getSigType] in {POWER GROUND}} { continue }
   set kind [expr {[$bterm getIoType] eq "INPUT" ? "input" : "output"}]
   set pattern "set_${kind}_delay \[^\n\]*\\\[get_ports \\{[string map {[ \\[ ] \\]} $name]\\}\\\]"
   if {![regexp $pattern $sdc_text]} { lappend missing $name }
@@ -53,18 +67,25 @@ foreach corner {slow fast} {
       report_checks -path_delay $check -corner $corner -format full
     }
   }
-  # Core path: input delay plus output delay leave the specification's 8 ns.
-  # From the data inputs only: the clock input starts no core path.
-  set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
+  # Feed-through (the guard's core path): input delay plus output delay leave the
+  # specification's 8 ns. From the data inputs only: a clock input starts no such path.
+  set data_inputs {}
+  foreach port [all_inputs] {
+    if {[lsearch -exact $clock_ports [get_full_name $port]] < 0} { lappend data_inputs $port }
+  }
   set core_paths [find_timing_paths -from $data_inputs -to [all_outputs] -path_delay max -corner $corner]
   if {[llength $core_paths] == 0} {
-    figure "core path found $corner" 0 1 0
+    if {$guard} {
+      figure "core path found $corner" 0 1 0
+    } else {
+      puts "FIGURE $path_name $corner none"
+    }
   } else {
     set worst [lindex $core_paths 0]
     set delay [expr {[$worst data_arrival_time] * 1e9 - 6.0}]
-    figure "core path delay $corner ns" [format %.3f $delay] "<= 8" [expr {[$worst slack] >= 0}]
-    puts "PATH core path $corner ends at [get_full_name [$worst pin]]"
-    report_checks -from [all_inputs] -to [all_outputs] -path_delay max -corner $corner -format full
+    figure "$path_name delay $corner ns" [format %.3f $delay] "<= 8" [expr {[$worst slack] >= 0}]
+    puts "PATH $path_name $corner ends at [get_full_name [$worst pin]]"
+    report_checks -from $data_inputs -to [all_outputs] -path_delay max -corner $corner -format full
   }
 }
 # Size of the routed block: logic cells without fill, tap and decap cells.
@@ -83,8 +104,13 @@ foreach inst [$block getInsts] {
 }
 set die [$block getDieArea]
 set die_area [expr {double([$die dx]) * [$die dy] / ($dbu * $dbu)}]
-puts "FIGURE routed logic cells $logic_cells (specification: well under 15000)"
-puts "FIGURE routed flops $flops (specification: about 3300)"
+if {$guard} {
+  puts "FIGURE routed logic cells $logic_cells (specification: well under 15000)"
+  puts "FIGURE routed flops $flops (specification: about 3300)"
+} else {
+  puts "FIGURE routed logic cells $logic_cells"
+  puts "FIGURE routed flops $flops"
+}
 puts "FIGURE routed logic cell area um2 [format %.0f $logic_area]"
 puts "FIGURE die area um2 [format %.0f $die_area]"
 report_checks -path_delay max -corner slow -format full

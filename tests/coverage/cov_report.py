@@ -1,8 +1,13 @@
 #!/usr/bin/env python3
 """Line, branch, expression and cover-point figures of the RTL from merged verilator_coverage
-output. Fails below a line or branch threshold, on a test-plan cover point not hit by the test
-named beside it, and on an exclusion that is stale, matches no point or matches a point that was
-hit. Expression coverage has no target: it is measured and its missed terms listed.
+output. Fails below a line or branch threshold, on a cover point not hit, and on an exclusion
+that is stale, matches no point or matches a point that was hit. Expression coverage has no
+target: it is measured and its missed terms listed.
+
+Cover points come either from a test plan (--plan, --cover, --runs: each plan point hit by the
+test named beside it, the guard's rule) or from the labels of the cover properties in the given
+source files (--cover-files, --cover-prefix: each labelled cover property hit at least once, the
+companion blocks' rule).
 """
 import argparse
 import glob
@@ -43,8 +48,9 @@ def read_info_lines(path):
 
 
 def read_exclusions(path):
-    """(file, line, kind) -> reason; kind is 'line' or a branch arm name. An entry names its
-    line by a quoted piece of source that must occur on exactly one line of the file."""
+    """(file, line, kind) -> reason; kind is 'line', a branch arm name, or 'file' for a file that
+    has no coverage point at all (structural code only). An entry names its line by a quoted
+    piece of source that must occur on exactly one line of the file."""
     exclusions = {}
     with open(path, encoding="utf-8") as listing:
         for number, text in enumerate(listing, 1):
@@ -92,6 +98,16 @@ def read_test_hits(run_dirs, cover):
     return hits
 
 
+def read_cover_labels(paths, prefix):
+    """Labels starting with prefix of the cover properties in the given source files."""
+    labels = set()
+    for path in paths:
+        with open(path, encoding="utf-8") as source:
+            text = source.read()
+        labels.update(re.findall(rf"\b({re.escape(prefix)}[A-Za-z0-9_]*)\s*:\s*cover\b", text))
+    return labels
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -102,12 +118,21 @@ def main():
     parser.add_argument("--info", required=True)
     parser.add_argument("--rtl", nargs="+", required=True)
     parser.add_argument("--exclude", required=True)
-    parser.add_argument("--plan", required=True)
-    parser.add_argument("--cover", required=True, help="file of the test plan's cover properties")
-    parser.add_argument("--runs", nargs="+", required=True, help="per-test data of the top level")
+    parser.add_argument("--plan", help="test plan whose tables name the cover points")
+    parser.add_argument("--cover", help="file of the test plan's cover properties")
+    parser.add_argument("--runs", nargs="+", help="per-test data of the top level")
+    parser.add_argument("--cover-files", nargs="+", help="files of the labelled cover properties")
+    parser.add_argument("--cover-prefix", default="c_", help="label prefix of a cover point")
+    parser.add_argument("--scope", default="rtl/*.v", help="what --rtl stands for, in the printout")
     parser.add_argument("--line-min", type=float, required=True)
     parser.add_argument("--branch-min", type=float, required=True)
     args = parser.parse_args()
+    if bool(args.plan) == bool(args.cover_files):
+        parser.error("give either --plan (with --cover and --runs) or --cover-files")
+    if args.plan and not (args.cover and args.runs):
+        parser.error("--plan needs --cover and --runs")
+    scope = args.scope
+    cover_files = [args.cover] if args.plan else args.cover_files
 
     points = read_points(args.data)
     info_lines = read_info_lines(args.info)
@@ -124,18 +149,27 @@ def main():
             branches[source][(int(fields["l"]), fields["n"], kind)] += count
         elif fields.get("t") == "expr" and source in args.rtl:
             expressions[source][(int(fields["l"]), fields["n"], kind)] += count
-        elif fields.get("t") == "user" and source == args.cover:
+        elif fields.get("t") == "user" and source in cover_files:
             user_counts[kind] += count
 
-    print("coverage: lines = lines of rtl/*.v with a Verilator line point (DA records of "
+    print(f"coverage: lines = lines of {scope} with a Verilator line point (DA records of "
           "verilator_coverage --write-info), hit when counted in any instance, build or test")
-    print("coverage: branches = every if, else, elsif, case-item and ?: arm point of rtl/*.v "
+    print("coverage: branches = every if, else, elsif, case-item and ?: arm point of "
+          f"{scope} "
           "(point kind other than 'block'), keyed by file, line, column and arm, summed over "
           "instances, parameter builds and tests")
     print(f"{'file':28} {'lines':>15} {'branches':>15}")
     totals = [0, 0, 0, 0]
     missed = []
     for source in args.rtl:
+        file_keys = [key for key in exclusions if key[0] == source and key[2] == "file"]
+        if file_keys:
+            used_exclusions.update(file_keys)
+            if source in info_lines or branches[source] or expressions[source]:
+                failures.append(f"{source}: excluded as a file without points, but has points")
+            else:
+                print(f"{source:28} no points (excluded: {exclusions[file_keys[0]]})")
+            continue
         if source not in info_lines:
             failures.append(f"{source}: no coverage data")
             continue
@@ -175,7 +209,7 @@ def main():
         if key not in used_exclusions:
             failures.append(f"exclusion {key[0]}:{key[1]} {key[2]} matches no point")
 
-    print("coverage: expressions = every 'expr' point Verilator writes for rtl/*.v "
+    print(f"coverage: expressions = every 'expr' point Verilator writes for {scope} "
           "(--coverage-expr: one point per term combination that decides a boolean "
           "expression, e.g. '(a==1 && b==0) => 1'), keyed by file, line, column and term text, "
           "summed over instances, parameter builds and tests; measured, no target")
@@ -204,11 +238,27 @@ def main():
     if branch_pct < args.branch_min:
         failures.append(f"branch coverage {branch_pct:.1f}% below {args.branch_min:g}%")
 
-    planned = read_plan(args.plan)
-    test_hits = read_test_hits(args.runs, args.cover)
-    if not planned:
-        failures.append("the test plan names no cover point")
+    if args.plan:
+        planned = read_plan(args.plan)
+        test_hits = read_test_hits(args.runs, args.cover)
+        if not planned:
+            failures.append("the test plan names no cover point")
+    else:
+        planned = {name: None for name in read_cover_labels(cover_files, args.cover_prefix)}
+        test_hits = {}
+        if not planned:
+            failures.append(f"no cover property labelled {args.cover_prefix}* in "
+                            f"{' '.join(cover_files)}")
     for name, tests in sorted(planned.items()):
+        if tests is None:
+            # Labelled cover property of a block: hit at least once by any run.
+            state = "hit" if user_counts.get(name, 0) else "FAIL: never hit"
+            if name not in user_counts:
+                state = "FAIL: no such cover property in the coverage data (not bound in a build?)"
+            print(f"coverage: cover point {name:32} {user_counts.get(name, 0):8} total: {state}")
+            if "FAIL" in state:
+                failures.append(f"cover point {name}: {state}")
+            continue
         state = "hit" if user_counts.get(name, 0) else "FAIL: never hit"
         if name not in user_counts:
             state = "FAIL: no such cover property in the coverage data"
@@ -224,8 +274,9 @@ def main():
               f"{by_tests:6} in {' '.join(tests)}: {state}")
         if "FAIL" in state:
             failures.append(f"cover point {name}: {state}")
-    for name in sorted(set(user_counts) - set(planned)):
-        failures.append(f"cover property {name} is not in the test plan")
+    if args.plan:
+        for name in sorted(set(user_counts) - set(planned)):
+            failures.append(f"cover property {name} is not in the test plan")
 
     for failure in failures:
         print(f"coverage: FAIL: {failure}")

@@ -33,7 +33,7 @@ define KI_BUILD_RULE
 $(BUILD)/kite_irqmon/$(1)/Vkite_irqmon: $(KI_RTL_LIST) $(KI_SVA_LIST) $(KI_RTL) $(KI_SVA) rtl/kite_irqmon/ki_defs.vh \
 		$(KI_PROBE) $(KI_CPP) $(KI_HDRS)
 	@mkdir -p $(BUILD)/kite_irqmon/$(1)
-	$(VERILATOR) $(VL_SIM_FLAGS) $(BUILD)/kite_irqmon/$(1) --top-module kite_irqmon -o Vkite_irqmon \
+	$(VERILATOR) $$(VL_SIM_FLAGS) $(BUILD)/kite_irqmon/$(1) --top-module kite_irqmon -o Vkite_irqmon \
 		-Irtl/kite_irqmon -Irtl/common $(addprefix -G,$(KI_PARAMS_$(1))) \
 		$(addprefix -CFLAGS -DKI_,$(KI_PARAMS_$(1))) $(KI_CFLAGS) $(KI_RTL) $(KI_SVA) $(KI_PROBE) $(KI_CPP)
 endef
@@ -106,3 +106,7 @@ test-kite_irqmon-params:
 	done; \
 	echo "FIGURE parameter settings checked at elaboration $$checked"; \
 	[ $$status -eq 0 ] && echo "PASS irq_param_checks"; exit $$status
+
+# Sign-off: the builds whose runs count for coverage-<block>, and the known-issue runs left out.
+kite_irqmon_COV_BINS = $(KI_BINS)
+kite_irqmon_COV_KNOWN = $(KI_KNOWN_ISSUES)

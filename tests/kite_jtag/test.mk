@@ -118,3 +118,7 @@ test-kite_jtag-known: test-kite_jtag-bins
 			fi; \
 		done; \
 	done
+
+# Sign-off: the builds whose runs count for coverage-<block>, and the known-issue runs left out.
+kite_jtag_COV_BINS = $(JTAG_BINS)
+kite_jtag_COV_KNOWN = $(JTAG_KNOWN_ISSUES)

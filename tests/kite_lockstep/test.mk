@@ -49,7 +49,7 @@ $(BUILD)/kite_lockstep/$(1)/Vkite_lockstep: $(KL_LIB) $(KL_TB_DIR)/dut_verilator
 	@mkdir -p $(BUILD)/kite_lockstep/$(1)
 	@# Verilator's own makefile does not see the library change: relink every time.
 	rm -f $$@
-	$(VERILATOR) $(VL_SIM_FLAGS) $(BUILD)/kite_lockstep/$(1) -Irtl/kite_lockstep -Irtl/common \
+	$(VERILATOR) $$(VL_SIM_FLAGS) $(BUILD)/kite_lockstep/$(1) -Irtl/kite_lockstep -Irtl/common \
 		--top-module kite_lockstep -o Vkite_lockstep $(addprefix -G,$(KL_PARAMS_$(1))) \
 		-CFLAGS -I$(CURDIR)/$(KL_TB_DIR) -CFLAGS -I$(CURDIR)/tests/top \
 		$(addprefix -CFLAGS -DHARNESS_,$(KL_PARAMS_$(1))) \
@@ -131,3 +131,7 @@ test-kite_lockstep-params:
 	echo "FIGURE parameter values outside their range refused by name   $$refused of $(words $(KL_BAD_PARAMS))"; \
 	echo "FIGURE parameter range ends elaborated                        $$built of $(words $(KL_EDGE_PARAMS))"; \
 	[ $$status = 0 ] && echo "PASS test-kite_lockstep-params" || { echo "FAIL test-kite_lockstep-params"; exit 1; }
+
+# Sign-off: the builds whose runs count for coverage-<block>, and the known-issue runs left out.
+kite_lockstep_COV_BINS = $(KL_BINS) $(KL_UNIT_COMPARE)
+kite_lockstep_COV_KNOWN = $(KL_KNOWN_ISSUES)

@@ -2,6 +2,8 @@
 # Mutation run: applies each one-line fault of the table to its own copy of the
 # tree, runs the mutant's unit test and the whole default top-level harness there,
 # and compares both verdicts with the table. An unmutated copy must pass both.
+# With --block <b> (a companion block's table): the block's test binaries are built
+# first, then its unit_test targets run and test-<b> stands for the top-level harness.
 import argparse
 import concurrent.futures
 import csv
@@ -58,13 +60,14 @@ def apply(work, row):
     return site + 1
 
 
-def execute(command, cwd, log, timeout):
+def execute(command, cwd, log, timeout, env=None):
     # Exit status, or None on a time-out. Own process group, so that a time-out
     # also stops whatever the command started.
     with open(log, "a") as out:
         out.write("$ " + " ".join(command) + "\n")
         out.flush()
-        process = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
+        process = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, start_new_session=True,
+                                   env=env)
         try:
             return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -99,8 +102,42 @@ def prerequisites(work, target):
     raise RuntimeError(f"make has no rule for {target}")
 
 
-def run_unit(work, targets, log, timeout):
+def build_block(work, block, log, timeout):
+    # The block's test binaries, so that a build is told apart from a run: None when
+    # they built, else "build-error" or "time-out".
+    try:
+        binaries = make_value(work, f"{block}_COV_BINS")
+    except RuntimeError as error:
+        with open(log, "a") as out:
+            out.write(f"{error}\n")
+        return "build-error"
+    if not binaries:
+        with open(log, "a") as out:
+            out.write(f"tests/{block}/test.mk names no {block}_COV_BINS\n")
+        return "build-error"
+    status = make(work, binaries, log, timeout)
+    return None if status == 0 else ("time-out" if status is None else "build-error")
+
+
+def run_block_targets(work, block, targets, log, timeout):
+    # "killed by <target>", "pass", "build-error" or "time-out", on a built block.
+    built = build_block(work, block, log, timeout)
+    if built:
+        return built
+    others = []
+    for target in targets:
+        status = make(work, [target], log, timeout)
+        if status is None:
+            others.append("time-out")
+        elif status != 0:
+            return f"killed by {target}"
+    return others[0] if others else "pass"
+
+
+def run_unit(work, targets, log, timeout, block=None):
     # "killed by <target>", "pass", "build-error" or "time-out" (neither is a kill).
+    if block:
+        return run_block_targets(work, block, targets, log, timeout)
     others = []
     for target in targets:
         try:
@@ -122,9 +159,12 @@ def run_unit(work, targets, log, timeout):
     return others[0] if others else "pass"
 
 
-def run_top(work, log, timeout, test_timeout):
+def run_top(work, log, timeout, test_timeout, block=None):
     # Every test the default build lists, less the known-issue tests, in listed
     # order; stops at the first failing test. A test's time-out is no kill.
+    if block:
+        verdict = run_block_targets(work, block, [f"test-{block}"], log, timeout)
+        return f"pass (test-{block})" if verdict == "pass" else verdict
     status = make(work, [TOP_BINARY], log, timeout)
     if status != 0:
         return "time-out" if status is None else "build-error"
@@ -143,8 +183,11 @@ def run_top(work, log, timeout, test_timeout):
             out.write("the top-level binary lists no tests\n")
         return "build-error"
     timed_out = []
+    # The binary has coverage compiled in: its counts go to the copy's build folder.
+    env = dict(os.environ, KG_COV_DIR=str(work / "build" / "coverage" / "mutant"))
+    Path(env["KG_COV_DIR"]).mkdir(parents=True, exist_ok=True)
     for name in tests:
-        status = execute([binary, name] + run_args, work, log, test_timeout)
+        status = execute([binary, name] + run_args, work, log, test_timeout, env)
         if status is None:
             timed_out.append(name)
         elif status != 0:
@@ -156,7 +199,7 @@ def copy_name(row):
     return "m" + row["id"].lower().lstrip("m")
 
 
-def mutant_job(root, row, timeout, test_timeout):
+def mutant_job(root, row, timeout, test_timeout, block=None):
     start = time.monotonic()
     work = root / copy_name(row)
     copy_tree(root / "source", work)
@@ -164,21 +207,21 @@ def mutant_job(root, row, timeout, test_timeout):
         site = apply(work, row)
     except RuntimeError as error:
         return row, "apply-error", "apply-error", str(error), 0.0
-    unit = run_unit(work, row["unit_test"].split(","), work / "unit.log", timeout)
-    top = run_top(work, work / "top.log", timeout, test_timeout)
+    unit = run_unit(work, row["unit_test"].split(","), work / "unit.log", timeout, block)
+    top = run_top(work, work / "top.log", timeout, test_timeout, block)
     moved = "" if site == int(row["line"]) else f" (applied on line {site})"
     return row, unit, top, f"logs {work}/unit.log, top.log{moved}", time.monotonic() - start
 
 
-def baseline_unit_job(work, target, timeout):
-    return run_unit(work, [target], work / f"{target}.log", timeout)
+def baseline_unit_job(work, target, timeout, block=None):
+    return run_unit(work, [target], work / f"{target}.log", timeout, block)
 
 
-def baseline_top_job(work, timeout, test_timeout):
+def baseline_top_job(work, timeout, test_timeout, block=None):
     # A copy of its own: a unit target such as test-top builds the same binary.
     start = time.monotonic()
     copy_tree(work.parent / "source", work)
-    return run_top(work, work / "top.log", timeout, test_timeout), time.monotonic() - start
+    return run_top(work, work / "top.log", timeout, test_timeout, block), time.monotonic() - start
 
 
 def proof_job(root, row, timeout):
@@ -198,6 +241,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=600, help="per build or unit-test step, seconds")
     parser.add_argument("--test-timeout", type=int, default=120, help="per top-level test, seconds")
     parser.add_argument("--only", nargs="*", help="mutant ids to run (development runs; the target runs all)")
+    parser.add_argument("--block", help="companion block of the table: its binaries, unit targets and test-<block>")
     args = parser.parse_args()
     started = time.monotonic()
 
@@ -222,16 +266,24 @@ def main():
     copy_tree(root / "source", baseline)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         # The unmutated runs first, one job per unit target, so they do not hold up the end.
-        top_future = pool.submit(baseline_top_job, root / "m00top", args.timeout, args.test_timeout)
-        unit_futures = {target: pool.submit(baseline_unit_job, baseline, target, args.timeout) for target in targets}
+        top_future = pool.submit(baseline_top_job, root / "m00top", args.timeout, args.test_timeout, args.block)
+        # In one copy the unit targets of a block would build its binaries side by side: one job.
+        if args.block:
+            unit_futures = {" ".join(targets): pool.submit(run_unit, baseline, targets, baseline / "units.log",
+                                                           args.timeout, args.block)}
+        else:
+            unit_futures = {target: pool.submit(baseline_unit_job, baseline, target, args.timeout)
+                            for target in targets}
         # Mutants whose unit test is the whole top-level target are the longest: they start first.
         order = sorted(range(len(rows)), key=lambda index: "test-top" not in rows[index]["unit_test"].split(","))
-        started_futures = {index: pool.submit(mutant_job, root, rows[index], args.timeout, args.test_timeout)
+        started_futures = {index: pool.submit(mutant_job, root, rows[index], args.timeout, args.test_timeout,
+                                              args.block)
                            for index in order}
         futures = [started_futures[index] for index in range(len(rows))]
         for target, future in unit_futures.items():
             verdict = future.result()
-            print(f"unmutated {target}: {verdict}; log {baseline / (target + '.log')}", flush=True)
+            log = baseline / ("units.log" if args.block else target + ".log")
+            print(f"unmutated {target}: {verdict}; log {log}", flush=True)
             if verdict != "pass":
                 failures.append(f"the unmutated copy does not pass {target}: {verdict}")
         top, seconds = top_future.result()
@@ -279,7 +331,8 @@ def main():
     print(f"FIGURE mutants killed by their unit test: {unit_kills} of {total}")
     print(f"FIGURE mutants killed by the top-level harness: {top_kills} of {total}")
     print(f"FIGURE mutants killed, proved equivalent, waived: {killed}, {proved}, {waived_survivors} of {total}")
-    print(f"FIGURE make mutants wall time: {time.monotonic() - started:.0f} s")
+    target = f"mutants-{args.block}" if args.block else "mutants"
+    print(f"FIGURE make {target} wall time: {time.monotonic() - started:.0f} s")
     for failure in failures:
         print("mutants: FAIL: " + failure)
     if args.only and not failures:
