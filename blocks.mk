@@ -56,6 +56,10 @@
 # The routed netlist's variable PNR_NETLIST_<b> is set in the Makefile for every tests/<b>/test.mk.
 BLOCKS ?= kite_jtag kite_irqmon kite_lockstep kite_scrub
 BLOCKS_PENDING ?=
+# The blocks whose test binaries get coverage compiled in. Coverage slows a long simulation
+# several times over, so CI names only the blocks whose coverage-<b> it runs; a binary built
+# without it makes coverage-<b> fail, never pass.
+COV_BLOCKS ?= $(BLOCKS) $(BLOCKS_PENDING)
 kite_subsys_EXTRA_INCLUDES := rtl rtl/kite_scrub rtl/kite_jtag rtl/kite_lockstep rtl/kite_irqmon
 
 BLOCK_INCLUDE_DIRS = rtl/$(1) $(wildcard rtl/common) $($(1)_EXTRA_INCLUDES)
@@ -240,5 +244,5 @@ $(1): $(COV_HOOK)
 endef
 
 $(foreach block,$(BLOCKS) $(BLOCKS_PENDING),$(eval $(call BLOCK_RULES,$(block))))
-$(foreach block,$(BLOCKS) $(BLOCKS_PENDING),\
+$(foreach block,$(filter $(COV_BLOCKS),$(BLOCKS) $(BLOCKS_PENDING)),\
 	$(foreach bin,$($(block)_COV_BINS),$(eval $(call BLOCK_COV_BIN_RULE,$(bin)))))
