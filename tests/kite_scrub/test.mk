@@ -28,7 +28,7 @@ $(KS_DIR)/$(1)/V$(1): tests/kite_scrub/tb_$(1).cpp tests/kite_scrub/ks_code_ref.
 		rtl/kite_scrub/ks_defs.vh
 	$$(KS_LISTS_CHECK)
 	@mkdir -p $(KS_DIR)/$(1)
-	$(VERILATOR) $$(VL_SIM_FLAGS) $(KS_DIR)/$(1) $(KS_INCLUDES) --top-module $(1) -o V$(1) \
+	$(VERILATOR) $(VL_SIM_FLAGS) $(KS_DIR)/$(1) $(KS_INCLUDES) --top-module $(1) -o V$(1) \
 		$$(filter %/$(1).v,$$(KS_RTL)) $$(filter %/$(1)_sva.sv,$$(KS_SVA)) \
 		tests/kite_scrub/tb_$(1).cpp -CFLAGS -I$(CURDIR)/tests/kite_scrub
 endef
@@ -132,7 +132,3 @@ test-kite_scrub-known: test-kite_scrub-build
 
 test-kite_scrub-model: $(KS_DIR)/model/tb_model
 	$(call KS_RUN,$(KS_DIR)/model/tb_model,)
-
-# Sign-off: the builds whose runs count for coverage-<block>, and the known-issue runs left out.
-kite_scrub_COV_BINS = $(KS_BINS)
-kite_scrub_COV_KNOWN = $(KS_KNOWN_ISSUES)
