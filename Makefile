@@ -20,7 +20,7 @@ BUILD ?= build
 
 RTL_SRCS := $(shell cat rtl/kite_guard.f)
 SVA_SRCS := $(shell cat rtl/sva/kg_sva.f)
-HDL_FORMATTED := rtl/kg_defs.vh rtl/sva/kg_sva_rules.svh $(RTL_SRCS) $(SVA_SRCS)
+HDL_FORMATTED := rtl/kg_defs.vh rtl/sva/kg_sva_rules.svh rtl/sva/kg_twins_1_1.svh $(RTL_SRCS) $(SVA_SRCS)
 
 # Simulation builds: checkers on, random initial state wherever the test asks
 # for it at run time (+verilator+rand+reset+2).

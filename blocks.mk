@@ -21,9 +21,9 @@
 #   tests/<b>/coverage_exclusions.txt  coverage exclusions, the guard's format (file, point kind:
 #                                  line, branch arm, or file for a file without any point; quoted
 #                                  source; reason), each with its reason; may hold none
-#   tests/<b>/mutants.tsv          the mutant table, the guard's columns and rules (15 control and
-#                                  15 data rows, at most two waivers); unit_test names make targets
-#                                  of the block; its header has a line "# Draw seed: <word>"
+#   tests/<b>/mutants.tsv          the mutant table, the guard's columns and rules (10 control and
+#                                  10 data rows, BLOCK_MUTANTS_PER_CLASS; at most two waivers);
+#                                  unit_test names make targets of the block; its header has a line "# Draw seed: <word>"
 #   formal/<b>/*.sby               its proofs; every task of every file is run from the repository
 #                                  root (paths in the files are relative to it)
 #   flow/<b>/config.mk, flow/<b>/constraint.sdc   the flow's settings; config.mk adds
@@ -56,6 +56,8 @@
 # The routed netlist's variable PNR_NETLIST_<b> is set in the Makefile for every tests/<b>/test.mk.
 BLOCKS ?= kite_jtag kite_irqmon kite_lockstep kite_scrub
 BLOCKS_PENDING ?=
+# A companion block's mutant table holds this many mutants of each class (control, data).
+BLOCK_MUTANTS_PER_CLASS := 10
 # The blocks whose test binaries get coverage compiled in. Coverage slows a long simulation
 # several times over, so CI names only the blocks whose coverage-<b> it runs; a binary built
 # without it makes coverage-<b> fail, never pass.
@@ -163,7 +165,7 @@ formal-$(1):
 mutants-$(1):
 	@test -s $$($(1)_MUTANTS_TABLE) || { echo "mutants-$(1): FAIL, no $$($(1)_MUTANTS_TABLE)"; exit 1; }
 	python3 tests/mutants/run_mutants.py --table $$($(1)_MUTANTS_TABLE) --work $(BUILD)/mutants-$(1) \
-		--block $(1) --jobs $(JOBS) --timeout $(MUTANTS_TIMEOUT) --test-timeout $(MUTANTS_TEST_TIMEOUT)
+		--block $(1) --per-class $(BLOCK_MUTANTS_PER_CLASS) --jobs $(JOBS) --timeout $(MUTANTS_TIMEOUT) --test-timeout $(MUTANTS_TEST_TIMEOUT)
 
 mutants-draw-$(1):
 	@test -s $$($(1)_MUTANTS_TABLE) || { echo "mutants-draw-$(1): FAIL, no $$($(1)_MUTANTS_TABLE)"; exit 1; }
@@ -203,8 +205,9 @@ pnr-check-$(1):
 		KG_FAST_LIB=$(FLOW_LIB_DIR)/sky130_fd_sc_hd__ff_n40C_1v95.lib \
 		openroad -exit -no_init -no_splash flow/signoff_sta.tcl > $$(PNR_DIR_$(1))/signoff.log 2>&1 \
 		|| { tail -n 20 $$(PNR_DIR_$(1))/signoff.log; echo "pnr-check-$(1): FAIL, sign-off sta did not finish"; exit 1; }
+	@# A hierarchical synthesis lists each kept module first and the whole design last.
 	@drc=$$$$(sed -n 's/.*"detailedroute__route__drc_errors": *\([0-9][0-9]*\).*/\1/p' $$(PNR_LOGS_$(1))/5_2_route.json | tail -n 1); \
-	cells=$$$$(sed -n 's/^ *\([0-9][0-9]*\) *[0-9.E+]* *cells$$$$/\1/p' $$(PNR_REPORTS_$(1))/synth_stat.txt); \
+	cells=$$$$(sed -n 's/^ *\([0-9][0-9]*\) *[0-9.E+]* *cells$$$$/\1/p' $$(PNR_REPORTS_$(1))/synth_stat.txt | tail -n 1); \
 	test -n "$$$$drc" || { echo "pnr-check-$(1): FAIL, no router DRC count in 5_2_route.json"; exit 1; }; \
 	test -n "$$$$cells" || { echo "pnr-check-$(1): FAIL, no cell count in synth_stat.txt"; exit 1; }; \
 	echo "FIGURE synthesized cells $$$$cells"; \

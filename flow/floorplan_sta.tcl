@@ -47,6 +47,10 @@ foreach corner {slow fast} {
 report_checks -path_delay max -corner slow -format full
 
 set stat [read [open $::env(KG_STAT)]]
+# A hierarchical synthesis lists each kept module alone, then the whole design under
+# "design hierarchy" (counts including submodules): only that part is the total.
+set hier_at [string first "=== design hierarchy ===" $stat]
+if {$hier_at >= 0} { set stat [string range $stat $hier_at end] }
 if {[regexp -line {^\s*([0-9]+)\s+[0-9.E+]*\s*cells$} $stat -> cells]} {
   puts "FIGURE synthesized cells $cells"
 } else {

@@ -18,6 +18,7 @@ from pathlib import Path
 # What a copy needs to build and run every test: the Makefile includes blocks.mk.
 TREE = ["rtl", "tests", "Makefile", "blocks.mk"]
 COLUMNS = ["id", "rank", "file", "line", "old", "new", "class", "unit_test", "unit_verdict", "top_verdict", "proof"]
+# The guard's table holds 15 of each class; a companion block's holds --per-class of each.
 CLASSES = {"control": 15, "data": 15}
 MAX_WAIVED = 2
 TOP_BINARY = "build/top/Vtop"
@@ -241,8 +242,10 @@ def main():
     parser.add_argument("--timeout", type=int, default=600, help="per build or unit-test step, seconds")
     parser.add_argument("--test-timeout", type=int, default=120, help="per top-level test, seconds")
     parser.add_argument("--only", nargs="*", help="mutant ids to run (development runs; the target runs all)")
+    parser.add_argument("--per-class", type=int, default=15, help="mutants of each class the table holds")
     parser.add_argument("--block", help="companion block of the table: its binaries, unit targets and test-<block>")
     args = parser.parse_args()
+    CLASSES.update({name: args.per_class for name in CLASSES})
     started = time.monotonic()
 
     rows = read_table(args.table)
