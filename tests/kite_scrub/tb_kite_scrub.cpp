@@ -1,5 +1,6 @@
 // Block-level tests of kite_scrub: measured targets, random traffic on fixed seeds, the named
 // corner cases, the GCD routine on the instruction-set model; each runs in a process of its own.
+#include <algorithm>
 #include <chrono>
 #include <climits>
 #include <cstdint>
@@ -28,8 +29,16 @@ using namespace ks;
 
 namespace {
 
-enum BuildKind : unsigned { kBuildDefault = 1, kBuildSmall = 2 };
-unsigned build_kind() { return harness_params().ram_bytes_log2 == 13 ? kBuildDefault : kBuildSmall; }
+// The default build, the small one (RAM_BYTES_LOG2 6), and the two ends of the legal range.
+enum BuildKind : unsigned { kBuildDefault = 1, kBuildSmall = 2, kBuildMin = 4, kBuildMax = 8 };
+unsigned build_kind() {
+    switch (harness_params().ram_bytes_log2) {
+    case 13: return kBuildDefault;
+    case 4: return kBuildMin;
+    case 18: return kBuildMax;
+    default: return kBuildSmall;
+    }
+}
 
 uint32_t words() { return harness_params().words(); }
 
@@ -314,10 +323,14 @@ bool pass_bound_settings() {
     const Setting settings[] = {{0, 0}, {0, 1}, {1, 3}, {5, 2}, {7, 0}, {2, 9}, {30, 4}};
     bool ok = true;
     uint64_t seed = 42;
+    // At 65,536 words a pass of every word takes N x S cycles: one pass and the three
+    // settings with S at most 4 there.
+    const bool large = build_kind() == kBuildDefault || build_kind() == kBuildMax;
+    const uint32_t largest = build_kind() == kBuildMax ? 4 : 12;
     for (const Setting& setting : settings) {
-        if (build_kind() == kBuildDefault && setting.interval + setting.force_after > 12) continue;
+        if (large && std::max(setting.interval, 1u) + setting.force_after > largest) continue;
         ok = pass_bound_case("pass_bound_settings", setting.interval, setting.force_after,
-                             build_kind() == kBuildDefault ? 1 : 6, seed++) && ok;
+                             large ? 1 : 6, seed++) && ok;
         if (!ok) return false;
     }
     return ok;
@@ -1702,6 +1715,717 @@ bool gcd_iss() {
 }
 
 // ---------------------------------------------------------------------------------------------
+// Release 1.0: scrub range, restart rules, one-pass mode (section "Scrub range" and after).
+
+uint32_t word_mask() { return words() - 1; }
+// R of the specification: the words START .. END counted modulo N.
+uint32_t range_length(uint32_t start, uint32_t end) { return ((end - start) & word_mask()) + 1; }
+bool in_range(uint32_t addr, uint32_t start, uint32_t end) {
+    return ((addr - start) & word_mask()) <= ((end - start) & word_mask());
+}
+// T_one of the specification's one-pass bound, and the per-write-back addition.
+uint64_t one_pass_bound(uint32_t length, uint32_t interval, uint32_t force_after, uint64_t writebacks) {
+    return uint64_t(length) * ((interval > 1 ? interval : 1) + force_after) + 2 + writebacks * (force_after + 1);
+}
+
+// Scrub reads granted on the port (cycle, word), from the owner the bench sees.
+struct ScrubLog {
+    std::vector<std::pair<uint64_t, uint32_t>> grants;
+    uint64_t irq_pass_rise = 0;
+    bool irq_prev = false;
+    uint64_t ctrl_access = 0;
+    uint64_t writebacks = 0;
+    void watch(Bench& bench) {
+        if (bench.in.rst) {
+            irq_prev = bench.out.irq_pass;
+            return;
+        }
+        const bool granted = bench.out.ram_req && bench.in.ram_grant;
+        if (granted && bench.decision.owner == kOwnerScrub) grants.push_back({bench.cycle, bench.out.ram_addr});
+        if (granted && bench.decision.owner == kOwnerWriteback) ++writebacks;
+        if (bench.out.irq_pass && !irq_prev) irq_pass_rise = bench.cycle;
+        irq_prev = bench.out.irq_pass;
+        uint32_t addr = 0, wdata = 0;
+        if (bench.apb.access_write(addr, wdata) && (addr & 0xFFC) == kRegCtrl) ctrl_access = bench.cycle;
+    }
+    void clear() {
+        grants.clear();
+        irq_pass_rise = 0;
+        writebacks = 0;
+    }
+};
+
+// The reads of a pass visit exactly the range's words, in order from START, then again.
+bool check_sequence(Bench& bench, const ScrubLog& log, uint32_t start, uint32_t end, size_t count, const char* what) {
+    if (log.grants.size() < count) return bench.fail(std::string(what) + ": too few scrub reads");
+    uint32_t expect = start;
+    for (size_t i = 0; i < count; ++i) {
+        if (log.grants[i].second != expect) {
+            char text[200];
+            std::snprintf(text, sizeof text, "%s: scrub read %zu of word 0x%x, expected 0x%x (range 0x%x..0x%x)", what, i,
+                          log.grants[i].second, expect, start, end);
+            return bench.fail(text);
+        }
+        expect = expect == end ? start : (expect + 1) & word_mask();
+    }
+    return true;
+}
+
+bool write_range(Bench& bench, uint32_t start, uint32_t end) {
+    return bench.apb_write(kRegScrubStart, start) && bench.apb_write(kRegScrubEnd, end);
+}
+
+// Ranges with START below, equal to and above END: the reads visit exactly the range's words
+// in order, PASS_COUNT counts the grants of END, SCRUB_ADDR names the next word.
+bool scrub_range() {
+    Bench bench("scrub_range", 101);
+    if (!bring_up(bench)) return false;
+    const uint32_t n = words();
+    struct Range {
+        uint32_t start, end;
+    };
+    const Range ranges[] = {{3 % n, 6 % n},         {n - 3, 2},       {5 % n, 5 % n}, {0, n - 1},
+                            {n - 1, n - 1},          {n - 1, 0},       {1, 0},         {n / 2, n / 2 - 1},
+                            {n - 2, (n / 4 + 1) % n}};
+    ScrubLog log;
+    bench.on_cycle = [&] { log.watch(bench); };
+    int checked = 0, wraps = 0, one_word = 0;
+    for (const Range& range : ranges) {
+        // Stopped while the range is written, so every read below is of the new range.
+        if (!bench.apb_write(kRegCtrl, 0xE)) return false;
+        if (!write_range(bench, range.start, range.end)) return false;
+        if (!bench.apb_write(kRegPassCount, 0)) return false;
+        if (!expect_reg(bench, kRegScrubAddr, range.start, "SCRUB_ADDR after a range write")) return false;
+        log.clear();
+        const uint32_t length = range_length(range.start, range.end);
+        const size_t reads = std::min<size_t>(size_t(length) * 3 + 1, 40000);
+        if (!bench.apb_write(kRegCtrl, 0xF)) return false;
+        if (!bench.run_until(uint64_t(reads) * 4 + 100, [&] { return log.grants.size() >= reads; })) return false;
+        if (!bench.apb_write(kRegCtrl, 0xE)) return false;
+        if (!bench.run(4)) return false;
+        if (!check_sequence(bench, log, range.start, range.end, log.grants.size(), "scrub range")) return false;
+        uint64_t ends = 0;
+        bool through_top = false;
+        for (const auto& grant : log.grants) {
+            ends += grant.second == range.end;
+            through_top = through_top || (range.start > range.end && grant.second == n - 1);
+        }
+        const uint32_t last = log.grants.back().second;
+        const uint32_t next = last == range.end ? range.start : (last + 1) & word_mask();
+        if (!expect_reg(bench, kRegPassCount, uint32_t(std::min<uint64_t>(ends, 0xFFFF)), "PASS_COUNT")) return false;
+        if (!expect_reg(bench, kRegScrubAddr, next, "SCRUB_ADDR after the reads")) return false;
+        wraps += through_top;
+        one_word += length == 1;
+        ++checked;
+    }
+    bench.on_cycle = nullptr;
+    // High bits of the range registers are ignored.
+    if (!bench.apb_write(kRegScrubStart, 0xFFFF0000u | 2)) return false;
+    if (!expect_reg(bench, kRegScrubStart, 2, "SCRUB_START with high bits written")) return false;
+    figure("scrub ranges read in order, PASS_COUNT and SCRUB_ADDR right", checked, "ranges", checked == 9);
+    figure("ranges through word N-1 to word 0 / of one word", wraps * 100 + one_word, "100a+b", wraps >= 3 && one_word >= 2);
+    return checked == 9 && wraps >= 3 && one_word >= 2;
+}
+
+// Range writes at random times against every state of the restart table (nothing wanted, a
+// scrub read due and waiting, one granted in the access phase, one un-granted with RAM wait
+// states, a write-back pending, init active): every new scrub read lies in the range as
+// written, the first after a write is of START, and a locked read keeps its address.
+bool range_writes() {
+    Bench bench("range_writes", 102);
+    if (!bring_up(bench)) return false;
+    RandomMasterConfig config;
+    config.p_gap = 0.4;
+    auto* master = new RandomMaster(bench.params, config, 33);
+    bench.master.reset(master);
+    bench.ram.mode = GrantMode::kRandom;
+    bench.ram.latency_lo = 0;
+    bench.ram.latency_hi = 3;
+    if (!bench.apb_write(kRegTiming, 2 | (6u << 16))) return false;
+    Rng rng(103);
+    uint32_t start = 0, end = word_mask();
+    bool expect_start = false;
+    uint64_t cases[6] = {};
+    uint64_t writes = 0, restarts_checked = 0, reads_checked = 0, locked_kept = 0;
+    bool prev_locked_scrub = false;
+    uint32_t prev_scrub_addr = 0;
+    bench.on_cycle = [&] {
+        if (bench.in.rst) return;
+        const bool scrub = bench.decision.owner == kOwnerScrub;
+        if (scrub && !bench.decision.locked) {
+            ++reads_checked;
+            if (expect_start) {
+                if (bench.out.ram_addr != start) { bench.fail("first scrub read after a range write not of START"); return; }
+                ++restarts_checked;
+                expect_start = false;
+            } else if (!in_range(bench.out.ram_addr, start, end)) {
+                bench.fail("scrub read outside the range");
+                return;
+            }
+        }
+        if (scrub && bench.decision.locked && prev_locked_scrub) {
+            if (bench.out.ram_addr != prev_scrub_addr) { bench.fail("locked scrub read moved"); return; }
+            ++locked_kept;
+        }
+        prev_locked_scrub = scrub && !bench.in.ram_grant;
+        prev_scrub_addr = bench.out.ram_addr;
+        // Errors now and then, so write-backs are pending at some writes.
+        if (rng.chance(0.01)) {
+            const uint32_t word = rng.range(0, word_mask());
+            const int lane = static_cast<int>(rng.range(0, 3));
+            if (word != bench.out.ram_addr && bench.lane_errors(word, lane) == 0) bench.ram.flip(word, lane, random_mask(rng, 1));
+        }
+        uint32_t addr = 0, wdata = 0;
+        if (bench.apb.access_write(addr, wdata)) {
+            const uint32_t offset = addr & 0xFFC;
+            if (offset == kRegScrubStart || offset == kRegScrubEnd) {
+                ++writes;
+                const State& state = bench.model.state();
+                if (state.init_active) ++cases[5];
+                else if (state.wb_pending) ++cases[4];
+                else if (scrub && !bench.in.ram_grant) ++cases[3];
+                else if (scrub && bench.in.ram_grant) ++cases[2];
+                else if (bench.decision.scrub_due) ++cases[1];
+                else ++cases[0];
+                if (offset == kRegScrubStart) start = wdata & word_mask();
+                else end = wdata & word_mask();
+                expect_start = true;
+            }
+        }
+        if (bench.apb.idle() && rng.chance(0.03)) {
+            ApbOp op;
+            op.write = true;
+            const uint32_t pick = rng.range(0, 99);
+            if (pick < 45) {
+                op.addr = kRegScrubStart;
+                op.wdata = rng.chance(0.5) ? rng.u32() : rng.range(0, word_mask());
+            } else if (pick < 90) {
+                op.addr = kRegScrubEnd;
+                op.wdata = rng.chance(0.5) ? rng.u32() : rng.range(0, word_mask());
+            } else if (pick < 93) {
+                op.addr = kRegCtrl;
+                op.wdata = 0xF | kCtrlInitBit;
+            } else if (pick < 97) {
+                op.addr = kRegTiming;
+                op.wdata = rng.range(0, 4) | (rng.range(1, 8) << 16);
+            } else {
+                op.addr = kRegCtrl;
+                op.wdata = rng.chance(0.5) ? 0xE : 0xF;
+            }
+            bench.apb.queue.push_back(op);
+        }
+    };
+    const uint64_t cycles = build_kind() == kBuildMax ? 400000 : 300000;
+    if (!bench.run(cycles)) return false;
+    bench.on_cycle = nullptr;
+    static const char* names[6] = {"nothing wanted", "scrub read due and waiting", "scrub read granted",
+                                   "scrub read un-granted (locked)", "write-back pending", "init active"};
+    bool all = true;
+    for (int i = 0; i < 6; ++i) {
+        char label[120];
+        std::snprintf(label, sizeof label, "range writes with %s", names[i]);
+        figure(label, double(cases[i]), "writes", cases[i] > 0);
+        all = all && cases[i] > 0;
+    }
+    figure("first scrub reads after a range write, of START", double(restarts_checked), "reads", restarts_checked >= 20);
+    figure("locked scrub read cycles with the address kept", double(locked_kept), "cycles", locked_kept > 0);
+    std::printf("  %llu range writes, %llu scrub reads checked in the range\n", (unsigned long long)writes,
+                (unsigned long long)reads_checked);
+    return all && restarts_checked >= 20;
+}
+
+// One-pass mode, directed, against the specification's timing diagram and rules.
+bool one_pass_mode() {
+    Bench bench("one_pass_mode", 104);
+    if (!bring_up(bench)) return false;
+    const uint32_t n = words();
+    const uint32_t s0 = n >= 8 ? 4 : 1;
+    ScrubLog log;
+    bench.on_cycle = [&] { log.watch(bench); };
+    int steps = 0;
+    auto status = [&](uint32_t& value) { return bench.apb_read(kRegStatus, value); };
+    uint32_t value = 0;
+
+    // One-pass mode with no pass: no scrub read.
+    if (!status(value)) return false;
+    if (value & (kStatusPassDoneBit | kStatusPassBusyBit)) {
+        char text[100];
+        std::snprintf(text, sizeof text, "STATUS 0x%08x after bring-up: PASS_DONE or PASS_BUSY set", value);
+        return bench.fail(text);
+    }
+    if (!bench.apb_write(kRegCtrl, 0xF | kCtrlOnePassBit | kCtrlPassIrqEnBit)) return false;
+    if (!write_range(bench, s0, s0 + 1)) return false;
+    if (!bench.run(4)) return false;
+    log.clear();
+    if (!bench.run(300)) return false;
+    if (!log.grants.empty()) return bench.fail("scrub read in one-pass mode with no pass active");
+    if (!status(value)) return false;
+    if (value & kStatusPassBusyBit) return bench.fail("PASS_BUSY with no pass");
+    ++steps;
+
+    // The diagram: command in a, reads of START and END in a+2 and a+3, PASS_DONE from a+4,
+    // irq_pass from a+5; then nothing until the next command.
+    bench.apb.poll = false;
+    if (!bench.apb_write(kRegCtrl, kCtrlPassCommand | kCtrlPassIrqEnBit)) return false;
+    const uint64_t a = log.ctrl_access;
+    if (!bench.run(300)) return false;
+    if (log.grants.size() != 2 || log.grants[0].first != a + 2 || log.grants[1].first != a + 3 ||
+        log.grants[0].second != s0 || log.grants[1].second != s0 + 1) {
+        return bench.fail("one-pass reads not at a+2 and a+3 of START and END");
+    }
+    if (log.irq_pass_rise != a + 5) {
+        return bench.fail("irq_pass not from a+5 (rose at a+" + std::to_string(int64_t(log.irq_pass_rise - a)) + ")");
+    }
+    if (!status(value)) return false;
+    if ((value & (kStatusPassDoneBit | kStatusPassBusyBit | 8u)) != (kStatusPassDoneBit | 8u)) {
+        return bench.fail("STATUS after a one-pass pass: PASS and PASS_DONE set, PASS_BUSY clear expected");
+    }
+    if (!bench.apb_write(kRegStatus, kStatusPassDoneBit)) return false;
+    if (!bench.run(3)) return false;
+    if (bench.out.irq_pass) return bench.fail("irq_pass high after PASS_DONE was cleared");
+    if (!status(value)) return false;
+    if (value & kStatusPassDoneBit) return bench.fail("PASS_DONE not cleared by W1C");
+    ++steps;
+
+    // Without PASS_IRQ_EN: PASS_DONE sets, irq_pass stays low.
+    log.clear();
+    if (!bench.apb_write(kRegCtrl, kCtrlPassCommand)) return false;
+    if (!bench.run(100)) return false;
+    if (log.grants.size() != 2) return bench.fail("one-pass pass without PASS_IRQ_EN: two reads expected");
+    if (log.irq_pass_rise != 0 || bench.out.irq_pass) return bench.fail("irq_pass with PASS_IRQ_EN clear");
+    if (!status(value)) return false;
+    if (!(value & kStatusPassDoneBit)) return bench.fail("PASS_DONE not set with PASS_IRQ_EN clear");
+    // Enabling the interrupt afterwards raises it from the set status.
+    if (!bench.apb_write(kRegCtrl, 0xF | kCtrlOnePassBit | kCtrlPassIrqEnBit)) return false;
+    if (!bench.run(3)) return false;
+    if (!bench.out.irq_pass) return bench.fail("irq_pass low with PASS_DONE set and PASS_IRQ_EN set");
+    if (!bench.apb_write(kRegStatus, kStatusPassDoneBit)) return false;
+    ++steps;
+
+    // W1C of PASS_DONE in the cycle it sets: it stays set. Three-word range, command, a read,
+    // then the clear, back to back: the clear's access phase is the grant of END.
+    if (!write_range(bench, s0, (s0 + 2) & word_mask())) return false;
+    log.clear();
+    uint64_t clear_access = 0;
+    ApbOp command;
+    command.write = true;
+    command.addr = kRegCtrl;
+    command.wdata = kCtrlPassCommand | kCtrlPassIrqEnBit;
+    ApbOp dummy;
+    dummy.addr = kRegId;
+    ApbOp clear;
+    clear.write = true;
+    clear.addr = kRegStatus;
+    clear.wdata = kStatusPassDoneBit;
+    clear.done = [&](uint32_t, bool) { clear_access = bench.cycle; };
+    bench.apb.queue.push_back(command);
+    bench.apb.queue.push_back(dummy);
+    bench.apb.queue.push_back(clear);
+    if (!bench.run_until(100, [&] { return clear_access != 0; })) return false;
+    if (!bench.run(10)) return false;
+    if (log.grants.size() != 3 || log.grants[2].first != clear_access) {
+        return bench.fail("test timing: the W1C access phase is not the grant of END");
+    }
+    if (!status(value)) return false;
+    if (!(value & kStatusPassDoneBit)) return bench.fail("PASS_DONE cleared in the cycle it sets");
+    if (!bench.apb_write(kRegStatus, kStatusPassDoneBit)) return false;
+    ++steps;
+
+    // A command during a pass restarts it from START; one pass counted.
+    const uint32_t long_start = (n - 3) & word_mask();
+    const uint32_t long_len = std::min<uint32_t>(n, 16);
+    const uint32_t long_end = (long_start + long_len - 1) & word_mask();
+    // INTERVAL 8: reads far enough apart for a status read and a command between two reads.
+    if (!bench.apb_write(kRegTiming, 8)) return false;
+    if (!write_range(bench, long_start, long_end)) return false;
+    if (!bench.apb_write(kRegPassCount, 0)) return false;
+    log.clear();
+    if (!bench.apb_write(kRegCtrl, kCtrlPassCommand)) return false;
+    if (!bench.run_until(200, [&] { return log.grants.size() >= 3; })) return false;
+    if (!status(value)) return false;
+    if (!(value & kStatusPassBusyBit)) return bench.fail("PASS_BUSY clear during a pass");
+    log.clear();
+    if (!bench.apb_write(kRegCtrl, kCtrlPassCommand)) return false;
+    const uint64_t second = log.ctrl_access;
+    if (!bench.run(long_len * 4 + 100)) return false;
+    std::vector<std::pair<uint64_t, uint32_t>> after;
+    for (const auto& grant : log.grants) {
+        if (grant.first > second) after.push_back(grant);
+    }
+    log.grants = after;
+    if (log.grants.size() != long_len) return bench.fail("reads after a command during a pass: R expected");
+    if (!check_sequence(bench, log, long_start, long_end, long_len, "command during a pass")) return false;
+    if (!expect_reg(bench, kRegPassCount, 1, "PASS_COUNT after a restarted pass")) return false;
+    if (!status(value)) return false;
+    if ((value & (kStatusPassDoneBit | kStatusPassBusyBit)) != kStatusPassDoneBit) return bench.fail("restarted pass did not end");
+    if (!bench.apb_write(kRegStatus, kStatusPassDoneBit)) return false;
+    ++steps;
+
+    // ONE_PASS cleared during a pass: no PASS_DONE; continuous from the current address.
+    log.clear();
+    if (!bench.apb_write(kRegCtrl, kCtrlPassCommand)) return false;
+    if (!bench.run_until(200, [&] { return log.grants.size() >= 3; })) return false;
+    if (!bench.apb_write(kRegCtrl, 0xF)) return false;
+    if (!bench.run(long_len * 8 + 100)) return false;
+    if (!check_sequence(bench, log, long_start, long_end, log.grants.size(), "ONE_PASS cleared")) return false;
+    if (log.grants.size() < long_len + 4) return bench.fail("continuous scrubbing did not resume");
+    if (!status(value)) return false;
+    if (value & (kStatusPassDoneBit | kStatusPassBusyBit)) return bench.fail("PASS_DONE or PASS_BUSY after ONE_PASS cleared");
+    ++steps;
+
+    // SCRUB_EN cleared during a pass: the pass pauses and goes on from where it stopped.
+    if (!bench.apb_write(kRegCtrl, 0xF | kCtrlOnePassBit)) return false;
+    if (!bench.run(20)) return false;
+    log.clear();
+    if (!bench.apb_write(kRegCtrl, kCtrlPassCommand)) return false;
+    if (!bench.run_until(200, [&] { return log.grants.size() >= 3; })) return false;
+    if (!bench.apb_write(kRegCtrl, 0xE | kCtrlOnePassBit)) return false;
+    if (!bench.run(4)) return false;
+    const size_t paused_at = log.grants.size();
+    if (!bench.run(300)) return false;
+    if (log.grants.size() != paused_at) return bench.fail("scrub reads with SCRUB_EN clear");
+    if (!status(value)) return false;
+    if (!(value & kStatusPassBusyBit)) return bench.fail("SCRUB_EN clear ended the pass");
+    if (!bench.apb_write(kRegCtrl, 0xF | kCtrlOnePassBit)) return false;
+    if (!bench.run(long_len * 4 + 100)) return false;
+    if (!check_sequence(bench, log, long_start, long_end, long_len, "SCRUB_EN paused pass")) return false;
+    if (log.grants.size() != long_len) return bench.fail("paused pass: R reads expected in all");
+    if (!status(value)) return false;
+    if ((value & (kStatusPassDoneBit | kStatusPassBusyBit)) != kStatusPassDoneBit) return bench.fail("paused pass did not end");
+    if (!bench.apb_write(kRegStatus, kStatusPassDoneBit)) return false;
+    ++steps;
+
+    // Init during a pass: paused, then completed.
+    log.clear();
+    if (!bench.apb_write(kRegCtrl, kCtrlPassCommand)) return false;
+    if (!bench.run_until(200, [&] { return log.grants.size() >= 3; })) return false;
+    if (!bench.apb_write(kRegCtrl, 0xF | kCtrlOnePassBit | kCtrlInitBit)) return false;
+    if (!bench.run_until(n * 4 + 100, [&] { return bench.out.init_done; })) return false;
+    if (!bench.run(long_len * 4 + 100)) return false;
+    if (!check_sequence(bench, log, long_start, long_end, long_len, "pass across init")) return false;
+    if (log.grants.size() != long_len) return bench.fail("pass across init: R reads expected");
+    if (!status(value)) return false;
+    if ((value & (kStatusPassDoneBit | kStatusPassBusyBit)) != kStatusPassDoneBit) return bench.fail("pass across init did not end");
+    if (!bench.apb_write(kRegStatus, kStatusPassDoneBit)) return false;
+    ++steps;
+
+    // PASS_START with ONE_PASS 0: no command, no restart.
+    if (!bench.apb_write(kRegCtrl, 0xF)) return false;
+    log.clear();
+    if (!bench.run_until(200, [&] { return log.grants.size() >= 2 && log.grants.back().second != long_end; })) return false;
+    if (!bench.apb_write(kRegCtrl, 0xF | kCtrlPassStartBit)) return false;
+    const uint64_t no_command = log.ctrl_access;
+    if (!bench.run(40)) return false;
+    uint32_t before = 0xFFFFFFFFu, next = 0xFFFFFFFFu;
+    for (const auto& grant : log.grants) {
+        if (grant.first <= no_command) before = grant.second;
+        else if (next == 0xFFFFFFFFu) next = grant.second;
+    }
+    const uint32_t want_next = before == long_end ? long_start : (before + 1) & word_mask();
+    if (next != want_next) return bench.fail("PASS_START with ONE_PASS 0 moved the scrub address");
+    if (!status(value)) return false;
+    if (value & kStatusPassBusyBit) return bench.fail("PASS_START with ONE_PASS 0 started a pass");
+    ++steps;
+
+    // Reset during a pass ends it.
+    if (!bench.apb_write(kRegCtrl, 0xF | kCtrlOnePassBit)) return false;
+    log.clear();
+    if (!bench.apb_write(kRegCtrl, kCtrlPassCommand)) return false;
+    if (!bench.run_until(200, [&] { return log.grants.size() >= 2; })) return false;
+    if (!bench.reset(1)) return false;
+    if (!bench.run_until(n * 4 + 100, [&] { return bench.out.init_done; })) return false;
+    if (!status(value)) return false;
+    if (value & kStatusPassBusyBit) return bench.fail("pass active after a reset");
+    if (!expect_reg(bench, kRegCtrl, 0xF, "CTRL after a reset")) return false;
+    ++steps;
+    bench.on_cycle = nullptr;
+    figure("one-pass mode steps against the specification", steps, "of 10", steps == 10);
+    return steps == 10;
+}
+
+// One-pass time under full master load, zero-wait RAM: command's access phase to PASS_DONE
+// within T_one (and T_one + K x (FORCE_AFTER + 1) with K write-backs in the pass); in a pass
+// without write-back the reads are exactly S apart and each pauses the master one cycle.
+bool one_pass_time_case(const char* name, uint32_t interval, uint32_t force_after, uint32_t start, uint32_t end,
+                        int flips, uint64_t seed) {
+    Bench bench(name, seed);
+    if (!bring_up(bench)) return false;
+    if (!bench.apb_write(kRegCtrl, 0xF | kCtrlOnePassBit | kCtrlPassIrqEnBit)) return false;
+    if (!bench.apb_write(kRegTiming, interval | (force_after << 16))) return false;
+    if (!write_range(bench, start, end)) return false;
+    Rng rng(seed);
+    const uint32_t length = range_length(start, end);
+    for (int i = 0; i < flips; ++i) {
+        const uint32_t word = (start + rng.range(0, length - 1)) & word_mask();
+        const int lane = static_cast<int>(rng.range(0, 3));
+        if (bench.lane_errors(word, lane) == 0) bench.ram.flip(word, lane, random_mask(rng, 1));
+    }
+    RandomMasterConfig config;
+    config.p_gap = 0;
+    bench.master.reset(new RandomMaster(bench.params, config, seed + 1));
+    bench.zero_wait_accounting = flips == 0;
+    if (!bench.run(8)) return false;
+    ScrubLog log;
+    bench.on_cycle = [&] { log.watch(bench); };
+    log.clear();
+    if (!bench.apb_write(kRegCtrl, kCtrlPassCommand | kCtrlPassIrqEnBit)) return false;
+    const uint64_t a = log.ctrl_access;
+    log.writebacks = 0;   // write-backs granted after the command's access phase
+    const uint64_t limit = one_pass_bound(length, interval, force_after, uint64_t(flips) * 2) + 1000;
+    if (!bench.run_until(limit, [&] { return log.irq_pass_rise != 0; })) {
+        std::printf("  %zu scrub reads in the pass, of R %u\n", log.grants.size(), length);
+        return false;
+    }
+    bench.on_cycle = nullptr;
+    if (!check_sequence(bench, log, start, end, length, name)) return false;
+    if (log.grants.size() != length) return bench.fail("one-pass pass: not R reads");
+    const uint64_t end_grant = log.grants.back().first;
+    if (log.irq_pass_rise != end_grant + 2) return bench.fail("irq_pass not two cycles after the grant of END");
+    const uint64_t done_cycles = end_grant + 1 - a;   // PASS_DONE reads 1 from end_grant + 1
+    const uint64_t bound = one_pass_bound(length, interval, force_after, log.writebacks);
+    const uint64_t spacing_target = uint64_t(interval > 1 ? interval : 1) + force_after;
+    uint64_t spacing_max = 0, spacing_min = UINT64_MAX;
+    for (size_t i = 1; i < log.grants.size(); ++i) {
+        const uint64_t spacing = log.grants[i].first - log.grants[i - 1].first;
+        spacing_max = std::max(spacing_max, spacing);
+        spacing_min = std::min(spacing_min, spacing);
+    }
+    char label[160];
+    std::snprintf(label, sizeof label, "one-pass time, R %u INTERVAL %u FORCE_AFTER %u K %llu (bound %llu)", length,
+                  interval, force_after, (unsigned long long)log.writebacks, (unsigned long long)bound);
+    const bool within = done_cycles <= bound;
+    figure(label, double(done_cycles), "cycles", within);
+    bool spacing_ok = true;
+    if (flips == 0 && length > 1) {
+        std::snprintf(label, sizeof label, "one-pass scrub read spacing, full load, INTERVAL %u FORCE_AFTER %u (S %llu)",
+                      interval, force_after, (unsigned long long)spacing_target);
+        spacing_ok = spacing_max == spacing_target && spacing_min == spacing_target;
+        figure(label, double(spacing_max), "cycles", spacing_ok);
+        std::snprintf(label, sizeof label, "one-pass pause cycles per forced scrub read (max), INTERVAL %u FORCE_AFTER %u",
+                      interval, force_after);
+        figure(label, double(bench.figures.max_pauses_per_forced), "cycles", bench.figures.max_pauses_per_forced <= 1);
+    }
+    return within && spacing_ok && bench.figures.max_pauses_per_forced <= 1;
+}
+
+bool one_pass_time() {
+    const uint32_t n = words();
+    const uint32_t m = word_mask();
+    struct Setting {
+        uint32_t interval, force_after, start, end;
+        int flips;
+    };
+    std::vector<Setting> settings;
+    if (build_kind() == kBuildMax) {
+        // The full RAM at the defaults is 16.8 million cycles: the defaults run on a range of
+        // 2,048 words through word N-1, the whole RAM with FORCE_AFTER 3.
+        settings = {{0, 255, n - 1024, 1023, 0}, {0, 3, 0, m, 0}, {2, 2, n - 40, 300, 0}, {0, 4, n - 200, 100, 12}};
+    } else {
+        settings = {{0, 255, 0, m, 0},          {2, 3, 0, m, 0},           {0, 1, 1, m - 1, 0},
+                    {5, 2, n - 3, 2, 0},        {3, 0, 2 % n, 2 % n, 0},    {1, 4, n / 2, n / 2 - 1, 0},
+                    {0, 4, 0, m, 12},           {2, 2, n - 2, n / 2, 8}};
+    }
+    bool ok = true;
+    uint64_t seed = 110;
+    for (const Setting& setting : settings) {
+        ok = one_pass_time_case("one_pass_time", setting.interval, setting.force_after, setting.start & m,
+                                setting.end & m, setting.flips, seed++) && ok;
+        if (!ok) return false;
+    }
+    return ok;
+}
+
+// Zero added cycles and the pause rules in one-pass mode: random master with withdrawals,
+// RAM wait states, commands and range writes at random; and with a zero-wait RAM, no pause
+// behind an idle-cycle scrub read and at most one per forced steal.
+bool one_pass_zero_latency() {
+    bool ok = true;
+    for (int zero_wait = 0; zero_wait <= 1; ++zero_wait) {
+        Bench bench("one_pass_zero_latency", 120 + zero_wait);
+        if (!bring_up(bench)) return false;
+        RandomMasterConfig config;
+        config.p_gap = zero_wait ? 0.3 : 0.15;
+        config.p_withdraw = zero_wait ? 0.0 : 0.02;
+        bench.master.reset(new RandomMaster(bench.params, config, 121));
+        if (!zero_wait) {
+            bench.ram.mode = GrantMode::kRandom;
+            bench.ram.latency_lo = 0;
+            bench.ram.latency_hi = 3;
+        }
+        bench.zero_wait_accounting = zero_wait != 0;
+        if (!bench.apb_write(kRegCtrl, 0xF | kCtrlOnePassBit)) return false;
+        Rng rng(122 + zero_wait);
+        uint64_t commands = 0;
+        const Figures before = bench.figures;
+        for (int round = 0; round < 40; ++round) {
+            bench.apb_write_async(kRegTiming, rng.range(0, 4) | (rng.range(1, 6) << 16));
+            const uint32_t start = rng.range(0, word_mask());
+            bench.apb_write_async(kRegScrubStart, start);
+            bench.apb_write_async(kRegScrubEnd, (start + rng.range(0, std::min<uint32_t>(word_mask(), 300))) & word_mask());
+            bench.apb_write_async(kRegCtrl, kCtrlPassCommand);
+            ++commands;
+            if (!bench.run(5000)) return false;
+        }
+        const uint64_t grants = bench.figures.master_grants - before.master_grants;
+        const uint64_t steals = bench.figures.idle_steals - before.idle_steals + bench.figures.forced_steals -
+                                before.forced_steals;
+        char label[140];
+        std::snprintf(label, sizeof label, "one-pass mode, %s: master grants checked for added cycles",
+                      zero_wait ? "zero-wait RAM" : "RAM wait states 0..3");
+        figure(label, double(grants), "grants", grants > 50000 && bench.figures.added_delay == 0);
+        std::snprintf(label, sizeof label, "one-pass mode, %s: cycles added to master accesses",
+                      zero_wait ? "zero-wait RAM" : "RAM wait states 0..3");
+        figure(label, double(bench.figures.added_delay), "cycles", bench.figures.added_delay == 0);
+        if (zero_wait) {
+            figure("one-pass mode: pauses behind idle-cycle scrub reads", double(bench.figures.pauses_after_idle_steal),
+                   "cycles", bench.figures.pauses_after_idle_steal == 0);
+            figure("one-pass mode: pause cycles per forced steal (max)", double(bench.figures.max_pauses_per_forced),
+                   "cycles", bench.figures.max_pauses_per_forced <= 1);
+        }
+        std::printf("  %llu pass commands, %llu steals\n", (unsigned long long)commands, (unsigned long long)steals);
+        ok = ok && grants > 50000 && steals >= commands && bench.figures.added_delay == 0;
+    }
+    return ok;
+}
+
+// Write-back drops under the harness's error rates: flips at random in clean lanes at several
+// rates with a running master; every drop is counted, and every word dropped is found again and
+// written back later (no single-bit error left after the flips stop and three quiet passes).
+bool wb_drop_rate() {
+    bool ok = true;
+    for (double rate : {0.001, 0.01, 0.05}) {
+        Bench bench("wb_drop_rate", 130);
+        if (!bring_up(bench)) return false;
+        RandomMasterConfig config;
+        config.p_gap = 0.3;
+        bench.master.reset(new RandomMaster(bench.params, config, 131));
+        if (!bench.apb_write(kRegTiming, 0 | (8u << 16))) return false;
+        Rng rng(132);
+        uint64_t flips = 0;
+        bench.on_cycle = [&] {
+            if (rng.chance(rate)) {
+                const uint32_t word = rng.range(0, word_mask());
+                const int lane = static_cast<int>(rng.range(0, 3));
+                if (word != bench.out.ram_addr && bench.lane_errors(word, lane) == 0) {
+                    bench.ram.flip(word, lane, random_mask(rng, 1));
+                    ++flips;
+                }
+            }
+        };
+        const Tally base = bench.model.tally();
+        const uint64_t cycles = build_kind() == kBuildMax ? 300000 : 100000;
+        if (!bench.run(cycles)) return false;
+        bench.on_cycle = nullptr;
+        const uint64_t done = bench.model.tally().wb_done - base.wb_done;
+        const uint64_t dropped = bench.model.tally().wb_dropped - base.wb_dropped;
+        // Quiet: the master writes nothing new that could hide a lane; two full passes.
+        bench.master.reset(new IdleMaster(133));
+        const uint64_t passes = bench.figures.passes;
+        if (!bench.run_until(uint64_t(words()) * 40 + 1000, [&] { return bench.figures.passes >= passes + 3; })) return false;
+        const uint64_t left = bench.count_error_lanes(1);
+        char label[140];
+        std::snprintf(label, sizeof label, "write-backs dropped per found, %.3f flips a cycle (%llu flips, %llu done)",
+                      rate, (unsigned long long)flips, (unsigned long long)done);
+        const double fraction = done + dropped ? double(dropped) / double(done + dropped) : 0.0;
+        figure(label, fraction, "fraction", done > 0 && left == 0);
+        std::snprintf(label, sizeof label, "single-bit lanes left after three quiet passes, %.3f flips a cycle", rate);
+        figure(label, double(left), "lanes", left == 0);
+        ok = ok && done > 0 && left == 0;
+    }
+    return ok;
+}
+
+// Random traffic with one-pass commands, range writes, ONE_PASS, SCRUB_EN and PASS_IRQ_EN
+// changes, PASS_DONE clears, init commands, flips and resets in operation, on the fixed seeds.
+bool random_one_pass_seed(uint64_t seed, uint64_t cycles) {
+    Bench bench("random_one_pass_" + std::to_string(seed), seed + 500);
+    if (!bring_up(bench)) return false;
+    RandomMasterConfig config;
+    config.p_gap = 0.3;
+    config.p_withdraw = 0.03;
+    config.p_change = 0.01;
+    bench.master.reset(new RandomMaster(bench.params, config, seed * 7 + 3));
+    Rng rng(seed * 11 + 5);
+    uint64_t resets = 0, commands = 0;
+    bench.on_cycle = [&] {
+        if (rng.chance(0.0005)) {
+            if (rng.chance(0.5)) { bench.ram.mode = GrantMode::kFixed; bench.ram.latency = rng.range(0, 2); }
+            else { bench.ram.mode = GrantMode::kRandom; bench.ram.latency_lo = 0; bench.ram.latency_hi = 3; }
+        }
+        if (rng.chance(0.005)) {
+            const uint32_t word = rng.range(0, word_mask());
+            const int lane = static_cast<int>(rng.range(0, 3));
+            if (word != bench.out.ram_addr && bench.lane_errors(word, lane) == 0) bench.ram.flip(word, lane, random_mask(rng, 1));
+        }
+        if (bench.apb.idle() && rng.chance(0.01)) {
+            ApbOp op;
+            op.write = true;
+            switch (rng.range(0, 7)) {
+            case 0:
+            case 1:
+                op.addr = kRegCtrl;
+                op.wdata = 0xF | kCtrlOnePassBit | kCtrlPassStartBit | (rng.chance(0.5) ? kCtrlPassIrqEnBit : 0);
+                ++commands;
+                break;
+            case 2:
+                op.addr = kRegCtrl;
+                op.wdata = (rng.u32() & 0x23Fu) | 0x2u | (rng.chance(0.02) ? kCtrlInitBit : 0);
+                break;
+            case 3:
+            case 4: {
+                // A range of up to 200 words, at any place: START, then END after it.
+                const uint32_t start = rng.u32();
+                op.addr = kRegScrubStart;
+                op.wdata = start;
+                ApbOp end_op;
+                end_op.write = true;
+                end_op.addr = kRegScrubEnd;
+                end_op.wdata = (start + rng.range(0, 200)) | (rng.u32() & 0xFFFF0000u);
+                bench.apb.queue.push_back(op);
+                op = end_op;
+                break;
+            }
+            case 5: op.addr = kRegStatus; op.wdata = rng.u32(); break;
+            case 6: op.addr = kRegTiming; op.wdata = rng.range(0, 5) | (rng.range(0, 6) << 16); break;
+            default: op.addr = kRegPassCount; op.wdata = 0; break;
+            }
+            bench.apb.queue.push_back(op);
+        }
+    };
+    for (uint64_t done = 0; done < cycles;) {
+        const uint64_t chunk = rng.range(3000, 15000);
+        if (!bench.run(chunk)) return false;
+        done += chunk;
+        if (rng.chance(0.3)) {
+            if (!bench.reset(static_cast<int>(rng.range(1, 2)))) return false;
+            ++resets;
+        }
+    }
+    bench.on_cycle = nullptr;
+    const Tally& tally = bench.model.tally();
+    std::printf("  seed %llu: %llu cycles, %llu commands, %llu pass ends, %llu restarts, %llu resets\n",
+                (unsigned long long)seed, (unsigned long long)bench.cycle, (unsigned long long)commands,
+                (unsigned long long)tally.pass_ends, (unsigned long long)tally.restarts, (unsigned long long)resets);
+    return tally.pass_ends > 0;
+}
+
+bool random_one_pass() {
+    const std::vector<uint64_t> seeds = load_seeds();
+    if (seeds.empty()) {
+        std::printf("FAIL no seeds in the seed list\n");
+        return false;
+    }
+    const uint64_t cycles = build_kind() == kBuildMax ? 150000 : 80000;
+    int run = 0;
+    for (uint64_t seed : seeds) {
+        if (!random_one_pass_seed(seed, cycles)) return false;
+        ++run;
+    }
+    figure("random one-pass seeds run against the model", run, "seeds", run == int(seeds.size()));
+    return true;
+}
+
+// ---------------------------------------------------------------------------------------------
 
 struct TestCase {
     const char* name;
@@ -1710,35 +2434,46 @@ struct TestCase {
 };
 
 std::vector<TestCase> all_tests() {
-    const unsigned both = kBuildDefault | kBuildSmall;
+    // Every test is listed in the builds at the ends of the RAM_BYTES_LOG2 range too; the
+    // fragment leaves out there those that cannot run at that size, each with its reason.
+    const unsigned ends = kBuildMin | kBuildMax;
+    const unsigned both = kBuildDefault | kBuildSmall | ends;
+    const unsigned all = both;
     return {
         {"idle_after_reset", idle_after_reset, both},
         {"regs_identity", regs_identity, both},
         {"init_timing", init_timing, both},
         {"reset_during_init", reset_during_init, both},
-        {"pass_bound_default", pass_bound_default, kBuildDefault},
+        {"pass_bound_default", pass_bound_default, kBuildDefault | ends},
         {"pass_bound_settings", pass_bound_settings, both},
         {"pass_bound_writebacks", pass_bound_writebacks, both},
-        {"first_pass_after_init", first_pass_after_init, kBuildDefault},
+        {"first_pass_after_init", first_pass_after_init, kBuildDefault | ends},
         {"pause_accounting", pause_accounting, both},
-        {"zero_latency", zero_latency, kBuildDefault},
-        {"inject_errors", inject_errors, kBuildDefault},
+        {"zero_latency", zero_latency, kBuildDefault | ends},
+        {"inject_errors", inject_errors, kBuildDefault | ends},
         {"random_seeds", random_seeds, both},
         {"stuck_grant", stuck_grant, both},
         {"counter_limits", counter_limits, both},
         {"master_hold_break", master_hold_break, both},
-        {"wb_master_write", wb_master_write, kBuildDefault},
-        {"ce_read_while_pending", ce_read_while_pending, kBuildDefault},
-        {"init_while_scrub_ungranted", init_while_scrub_ungranted, kBuildDefault},
-        {"init_vs_writeback", init_vs_writeback, kBuildDefault},
+        {"wb_master_write", wb_master_write, kBuildDefault | ends},
+        {"ce_read_while_pending", ce_read_while_pending, kBuildDefault | ends},
+        {"init_while_scrub_ungranted", init_while_scrub_ungranted, kBuildDefault | ends},
+        {"init_vs_writeback", init_vs_writeback, kBuildDefault | ends},
         {"withdraw_behind_scrub", withdraw_behind_scrub, both},
-        {"init_vs_locked_writeback", init_vs_locked_writeback, kBuildDefault},
+        {"init_vs_locked_writeback", init_vs_locked_writeback, kBuildDefault | ends},
         {"withdraw_while_steal_wanted", withdraw_while_steal_wanted, both},
-        {"threshold_jump", threshold_jump, kBuildDefault},
-        {"reset_with_writeback", reset_with_writeback, kBuildDefault},
-        {"wb_dropped_two", wb_dropped_two, kBuildDefault},
-        {"errors_and_records", errors_and_records, kBuildDefault},
-        {"gcd_iss", gcd_iss, kBuildDefault},
+        {"threshold_jump", threshold_jump, kBuildDefault | ends},
+        {"reset_with_writeback", reset_with_writeback, kBuildDefault | ends},
+        {"wb_dropped_two", wb_dropped_two, kBuildDefault | ends},
+        {"errors_and_records", errors_and_records, kBuildDefault | ends},
+        {"gcd_iss", gcd_iss, kBuildDefault | ends},
+        {"scrub_range", scrub_range, all},
+        {"range_writes", range_writes, all},
+        {"one_pass_mode", one_pass_mode, all},
+        {"one_pass_time", one_pass_time, all},
+        {"one_pass_zero_latency", one_pass_zero_latency, all},
+        {"wb_drop_rate", wb_drop_rate, all},
+        {"random_one_pass", random_one_pass, all},
     };
 }
 

@@ -1,4 +1,4 @@
-# kite_scrub: unit tests of the SECDED encoder and decoder, the block-level harness (two
+# kite_scrub: unit tests of the SECDED encoder and decoder, the block-level harness (four
 # parameter builds) and the test with the guard above the scrubber. Every build has the
 # block's bound checkers compiled in.
 KS_RTL_LIST := rtl/kite_scrub/kite_scrub.f
@@ -14,6 +14,28 @@ KS_CPP := tests/kite_scrub/tb_kite_scrub.cpp tests/kite_scrub/ks_bench.cpp tests
 KS_HDRS := $(wildcard tests/kite_scrub/*.h) tests/top/mips_iss.h
 KS_CFLAGS := -CFLAGS -I$(CURDIR)/tests/kite_scrub -CFLAGS -I$(CURDIR)/tests/top $(KS_CASES)
 KS_SMALL_PARAMS := RAM_BYTES_LOG2=6 INIT_ON_RESET=0
+# The two ends of the specification's RAM_BYTES_LOG2 range (4 words and 65,536 words).
+KS_MIN_PARAMS := RAM_BYTES_LOG2=4 INIT_ON_RESET=1
+KS_MAX_PARAMS := RAM_BYTES_LOG2=18 INIT_ON_RESET=1
+# Tests left out of the builds at the ends of the RAM_BYTES_LOG2 range, each for its reason.
+# At 4 words (RAM_BYTES_LOG2 4):
+#   regs_identity: init of 4 words ends before the reset value of STATUS.INIT_BUSY is read;
+#   init_timing: the full-load master's write granted in the cycle init_done rises lands in
+#     the words it counts (a race of the test's check, seen at 4 words);
+#   wb_master_write ce_read_while_pending init_while_scrub_ungranted init_vs_writeback
+#   init_vs_locked_writeback threshold_jump reset_with_writeback wb_dropped_two
+#   errors_and_records: directed accesses at word addresses from 9 up to 300 (with a spare
+#     word apart from the words under test), which alias at 4 words;
+#   gcd_iss: the routine, its data and its stack need more than 4 words.
+KS_MIN_LEFT_OUT := regs_identity init_timing wb_master_write ce_read_while_pending init_while_scrub_ungranted \
+	init_vs_writeback init_vs_locked_writeback threshold_jump reset_with_writeback wb_dropped_two \
+	errors_and_records gcd_iss
+# At 65,536 words (RAM_BYTES_LOG2 18):
+#   pass_bound_default first_pass_after_init: a full pass at the defaults is T_pass = 16,777,216
+#     cycles and each test runs two to three (one_pass_time measures the defaults there on a
+#     range of 2,048 words through word N-1, and the whole RAM at FORCE_AFTER 3);
+#   pass_bound_settings runs one pass of the settings with S at most 4 there.
+KS_MAX_LEFT_OUT := pass_bound_default first_pass_after_init
 # Block-level tests that fail because the design disagrees with the specification; each is run
 # and reported by test-kite_scrub-known, and does not fail test-kite_scrub.
 KS_KNOWN_ISSUES :=
@@ -28,7 +50,7 @@ $(KS_DIR)/$(1)/V$(1): tests/kite_scrub/tb_$(1).cpp tests/kite_scrub/ks_code_ref.
 		rtl/kite_scrub/ks_defs.vh
 	$$(KS_LISTS_CHECK)
 	@mkdir -p $(KS_DIR)/$(1)
-	$(VERILATOR) $(VL_SIM_FLAGS) $(KS_DIR)/$(1) $(KS_INCLUDES) --top-module $(1) -o V$(1) \
+	$(VERILATOR) $$(VL_SIM_FLAGS) $(KS_DIR)/$(1) $(KS_INCLUDES) --top-module $(1) -o V$(1) \
 		$$(filter %/$(1).v,$$(KS_RTL)) $$(filter %/$(1)_sva.sv,$$(KS_SVA)) \
 		tests/kite_scrub/tb_$(1).cpp -CFLAGS -I$(CURDIR)/tests/kite_scrub
 endef
@@ -42,12 +64,18 @@ $(KS_DIR)/block/Vkite_scrub: $(KS_CPP) $(KS_HDRS) $(KS_RTL) $(KS_SVA) rtl/kite_s
 	$(VERILATOR) $(VL_SIM_FLAGS) $(KS_DIR)/block $(KS_INCLUDES) --top-module kite_scrub -o Vkite_scrub \
 		$(KS_RTL) $(KS_SVA) $(KS_CPP) $(KS_CFLAGS)
 
-$(KS_DIR)/block_small/Vkite_scrub: $(KS_CPP) $(KS_HDRS) $(KS_RTL) $(KS_SVA) rtl/kite_scrub/ks_defs.vh
-	$(KS_LISTS_CHECK)
-	@mkdir -p $(KS_DIR)/block_small
-	$(VERILATOR) $(VL_SIM_FLAGS) $(KS_DIR)/block_small $(KS_INCLUDES) --top-module kite_scrub -o Vkite_scrub \
-		$(addprefix -G,$(KS_SMALL_PARAMS)) $(addprefix -CFLAGS -DHARNESS_,$(KS_SMALL_PARAMS)) \
-		$(KS_RTL) $(KS_SVA) $(KS_CPP) $(KS_CFLAGS)
+# A parameter build of the block harness: folder, parameter settings.
+define KS_PARAM_BUILD
+$(KS_DIR)/$(1)/Vkite_scrub: $(KS_CPP) $(KS_HDRS) $$(KS_RTL) $$(KS_SVA) rtl/kite_scrub/ks_defs.vh
+	$$(KS_LISTS_CHECK)
+	@mkdir -p $(KS_DIR)/$(1)
+	$(VERILATOR) $$(VL_SIM_FLAGS) $(KS_DIR)/$(1) $(KS_INCLUDES) --top-module kite_scrub -o Vkite_scrub \
+		$(addprefix -G,$(2)) $(addprefix -CFLAGS -DHARNESS_,$(2)) \
+		$$(KS_RTL) $$(KS_SVA) $(KS_CPP) $(KS_CFLAGS)
+endef
+$(eval $(call KS_PARAM_BUILD,block_small,$(KS_SMALL_PARAMS)))
+$(eval $(call KS_PARAM_BUILD,block_min,$(KS_MIN_PARAMS)))
+$(eval $(call KS_PARAM_BUILD,block_max,$(KS_MAX_PARAMS)))
 
 # The guard above the scrubber, joined by the wrapper of this folder, with both blocks' checkers.
 KS_GUARD_CPP := tests/kite_scrub/tb_ks_guard.cpp tests/kite_scrub/ks_model.cpp tests/kite_scrub/ks_ram.cpp tests/top/mips_iss.cpp \
@@ -83,7 +111,8 @@ define KS_UNIT_RUN
 endef
 
 KS_BINS = $(KS_DIR)/ks_secded_enc/Vks_secded_enc $(KS_DIR)/ks_secded_dec/Vks_secded_dec \
-	$(KS_DIR)/block/Vkite_scrub $(KS_DIR)/block_small/Vkite_scrub $(KS_DIR)/guard/Vks_guard_top
+	$(KS_DIR)/block/Vkite_scrub $(KS_DIR)/block_small/Vkite_scrub $(KS_DIR)/block_min/Vkite_scrub \
+	$(KS_DIR)/block_max/Vkite_scrub $(KS_DIR)/guard/Vks_guard_top
 
 # Parameter range check of the specification: an illegal value stops elaboration with the
 # rule's name; both range limits elaborate.
@@ -114,13 +143,16 @@ test-kite_scrub: test-kite_scrub-build test-kite_scrub-params
 	$(call KS_UNIT_RUN,$(KS_DIR)/ks_secded_dec/Vks_secded_dec)
 	$(call KS_RUN,$(KS_DIR)/block/Vkite_scrub,$(KS_KNOWN_ISSUES))
 	$(call KS_RUN,$(KS_DIR)/block_small/Vkite_scrub,$(KS_KNOWN_ISSUES))
+	$(call KS_RUN,$(KS_DIR)/block_min/Vkite_scrub,$(KS_KNOWN_ISSUES) $(KS_MIN_LEFT_OUT))
+	$(call KS_RUN,$(KS_DIR)/block_max/Vkite_scrub,$(KS_KNOWN_ISSUES) $(KS_MAX_LEFT_OUT))
 	$(call KS_RUN,$(KS_DIR)/guard/Vks_guard_top,$(KS_KNOWN_ISSUES))
 	@$(MAKE) --no-print-directory test-kite_scrub-known BUILD=$(BUILD) JOBS=$(JOBS)
 
 # Known issues: each run and its verdict printed; never fails the build.
 test-kite_scrub-known: test-kite_scrub-build
 	@for test in $(KS_KNOWN_ISSUES); do \
-		for bin in $(KS_DIR)/block/Vkite_scrub $(KS_DIR)/block_small/Vkite_scrub $(KS_DIR)/guard/Vks_guard_top; do \
+		for bin in $(KS_DIR)/block/Vkite_scrub $(KS_DIR)/block_small/Vkite_scrub $(KS_DIR)/block_min/Vkite_scrub \
+			$(KS_DIR)/block_max/Vkite_scrub $(KS_DIR)/guard/Vks_guard_top; do \
 			$$bin --list | grep -qxF $$test || continue; \
 			if $$bin $$test $(KS_RUN_ARGS) > $$(dirname $$bin)/$$test.log 2>&1; then \
 				echo "known issue $$test ($$bin): passes now"; \
@@ -132,3 +164,7 @@ test-kite_scrub-known: test-kite_scrub-build
 
 test-kite_scrub-model: $(KS_DIR)/model/tb_model
 	$(call KS_RUN,$(KS_DIR)/model/tb_model,)
+
+# Sign-off: the builds whose runs count for coverage-<block>, and the known-issue runs left out.
+kite_scrub_COV_BINS = $(KS_BINS)
+kite_scrub_COV_KNOWN = $(KS_KNOWN_ISSUES)
