@@ -1,0 +1,176 @@
+// Bound checker for kss_apb_bridge, from the specification's "APB bridge": the AMBA 3 APB
+// sequence, address and data stable through ACCESS, one transfer per request, the grant
+// only at a completion, and a withdrawn request ended in its own cycle.
+module kss_apb_bridge_sva #(
+    parameter integer ADDR_W = 30
+) (
+    input wire clk,
+    input wire rst,
+    input wire s_req,
+    input wire s_port_req,
+    input wire [ADDR_W-1:0] s_addr,
+    input wire [3:0] s_we,
+    input wire s_grant,
+    input wire [31:0] s_rdata,
+    input wire [4:0] m_apb_psel,
+    input wire m_apb_penable,
+    input wire m_apb_pwrite,
+    input wire [11:0] m_apb_paddr,
+    input wire [31:0] m_apb_pwdata,
+    input wire [4:0] m_apb_pready,
+    input wire [4:0] m_apb_pslverr,
+    input wire err_valid,
+    input wire [1:0] state_reg
+);
+  // Simulation-only checker state: valid from the first reset edge, so this one flag needs
+  // a known power-up value; the design's own state never relies on one.
+  /* verilator lint_off PROCASSINIT */
+  logic seen_reset_reg = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  always_ff @(posedge clk) if (rst) seen_reset_reg <= 1'b1;
+
+  logic apb_setup;
+  logic apb_access;
+  logic sel_pready;
+  logic sel_pslverr;
+  assign apb_setup   = (m_apb_psel != 5'b00000) && !m_apb_penable;
+  assign apb_access  = (m_apb_psel != 5'b00000) && m_apb_penable;
+  assign sel_pready  = |(m_apb_pready & m_apb_psel);
+  assign sel_pslverr = |(m_apb_pslverr & m_apb_psel);
+
+  // Bus values of the previous cycle, and whether the request on the port already had its
+  // SETUP (set by a SETUP, cleared by a grant or a withdrawal).
+  logic [4:0] last_psel_reg;
+  logic [11:0] last_paddr_reg;
+  logic last_pwrite_reg;
+  logic [31:0] last_pwdata_reg;
+  logic last_setup_reg;
+  logic last_waiting_reg;
+  logic last_read_done_reg;
+  logic transfer_open_reg;
+  logic last_req_reg;
+  logic [3:0] last_we_reg;
+  always_ff @(posedge clk) begin
+    last_psel_reg <= m_apb_psel;
+    last_paddr_reg <= m_apb_paddr;
+    last_pwrite_reg <= m_apb_pwrite;
+    last_pwdata_reg <= m_apb_pwdata;
+    last_setup_reg <= !rst && apb_setup;
+    last_waiting_reg <= !rst && (apb_setup || apb_access && !sel_pready);
+    last_read_done_reg <= !rst && apb_access && sel_pready && !m_apb_pwrite && !sel_pslverr;
+    transfer_open_reg <= !rst && s_req && !s_grant && (transfer_open_reg || apb_setup);
+    last_req_reg <= !rst && s_req;
+    last_we_reg <= s_we;
+  end
+
+  a_penable_with_psel :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg)
+      m_apb_penable |-> (m_apb_psel != 5'b00000))
+  else $error("bridge: PENABLE without PSEL");
+
+  a_one_slot :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg) $onehot0(m_apb_psel))
+  else $error("bridge: PSEL %b selects several slots", m_apb_psel);
+
+  // A SETUP is followed by its ACCESS, or the request has ended; a waiting ACCESS goes on
+  // until PREADY or the request ends.
+  a_setup_then_access :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg)
+      last_setup_reg |-> (apb_access && (m_apb_psel == last_psel_reg)) ||
+                         (!s_port_req && (m_apb_psel == 5'b00000)) ||
+                         (last_psel_reg[4] && !s_req && (m_apb_psel == 5'b00000)))
+  else $error("bridge: SETUP not followed by its ACCESS");
+
+  a_access_holds :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg)
+      apb_access |-> last_waiting_reg && (m_apb_psel == last_psel_reg) &&
+                     (m_apb_paddr == last_paddr_reg) && (m_apb_pwrite == last_pwrite_reg) &&
+                     (m_apb_pwdata == last_pwdata_reg))
+  else $error("bridge: ACCESS without its SETUP, or address or data changed in it");
+
+  a_waiting_access_continues :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg)
+      (last_waiting_reg && !last_setup_reg) |-> apb_access || !s_req)
+  else $error("bridge: a waiting ACCESS dropped with the request still on the port");
+
+  a_one_setup_per_request :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg) apb_setup |-> !transfer_open_reg)
+  else $error("bridge: second SETUP for one request");
+
+  // Only the guard's abort (or an idle port) ends every slot's transfer; a request that a
+  // hold break moved out of the window ends slot 4's, while slots 0..3 get their ACCESS.
+  a_no_bus_without_port_request :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg)
+      !s_port_req |-> (m_apb_psel == 5'b00000) && !m_apb_penable)
+  else $error("bridge: bus phase in the guard's abort or an idle cycle");
+
+  // The decode qualifies the bridge's grant with the bridge's request (its own checker).
+  a_no_event_without_request :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg) !s_req |-> !err_valid)
+  else $error("bridge: bus error for a withdrawn request");
+
+  a_moved_request_only_internal :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg) !s_req |-> !m_apb_psel[4])
+  else $error("bridge: slot 4 kept for a request moved out of the window");
+
+  // The bus comes from flops: a SETUP never starts in the cycle the request arrives.
+  a_setup_from_registered_request :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg) apb_setup |-> last_req_reg)
+  else $error("bridge: SETUP without a request in the cycle before");
+
+  // Only an internal slot's SETUP for a moved request goes on to its ACCESS.
+  a_idle_after_withdrawal :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg)
+      (!s_req && !(apb_setup && !m_apb_psel[4])) |=> state_reg == 2'd0)
+  else $error("bridge: not idle after a withdrawal");
+
+  a_subword_never_sent :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg)
+      (apb_setup && m_apb_pwrite) |-> (last_we_reg == 4'b1111))
+  else $error("bridge: sub-word write %b sent to APB", last_we_reg);
+
+  a_grant_at_completion :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg)
+      s_grant |-> (apb_access && sel_pready) ||
+                  ((m_apb_psel == 5'b00000) && (state_reg == 2'd3) && (err_valid || !s_req)))
+  else $error("bridge: grant without a completion");
+
+  a_error_is_completion :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg)
+      err_valid |-> s_grant && s_req && (!apb_access || sel_pslverr))
+  else $error("bridge: bus error event without its completion");
+
+  a_rdata_only_in_data_phase :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg)
+      !last_read_done_reg |-> s_rdata == 32'd0)
+  else $error("bridge: read data outside the data phase of a read");
+
+  // The word address is checked by the decode's checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_addr;
+  assign unused_addr = ^s_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
+
+bind kss_apb_bridge kss_apb_bridge_sva #(
+    .ADDR_W(ADDR_W)
+) u_kss_apb_bridge_sva (
+    .clk(clk),
+    .rst(rst),
+    .s_req(s_req),
+    .s_port_req(s_port_req),
+    .s_addr(s_addr),
+    .s_we(s_we),
+    .s_grant(s_grant),
+    .s_rdata(s_rdata),
+    .m_apb_psel(m_apb_psel),
+    .m_apb_penable(m_apb_penable),
+    .m_apb_pwrite(m_apb_pwrite),
+    .m_apb_paddr(m_apb_paddr),
+    .m_apb_pwdata(m_apb_pwdata),
+    .m_apb_pready(m_apb_pready),
+    .m_apb_pslverr(m_apb_pslverr),
+    .err_valid(err_valid),
+    .state_reg(state_reg)
+);
