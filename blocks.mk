@@ -54,7 +54,7 @@
 #                            slack >= 0 at slow and fast, feed-through <= 8 ns at both corners
 #                            where the block has one, every port but a clock with a delay
 # The routed netlist's variable PNR_NETLIST_<b> is set in the Makefile for every tests/<b>/test.mk.
-BLOCKS ?= kite_jtag kite_irqmon kite_lockstep kite_scrub
+BLOCKS ?= kite_jtag kite_irqmon kite_lockstep kite_scrub kite_subsys
 BLOCKS_PENDING ?=
 # A companion block's mutant table holds this many mutants of each class (control, data).
 BLOCK_MUTANTS_PER_CLASS := 10
