@@ -202,8 +202,12 @@ bool core_access(Bench& bench, uint32_t byte_addr, uint8_t we, uint32_t wdata, A
     return directed_access(bench, access, result, limit);
 }
 
-void directed_cores(Bench& bench) {
+// The drivers change after a cycle without a pause, so no presented request is dropped (a
+// dropped paused request would be a hold break).
+bool directed_cores(Bench& bench) {
+    if (!bench.run_until(1000, [&] { return !bench.seen.core_pause; }, "a cycle without a pause")) return false;
     bench.set_cores([] { return new tb::DirectedCore(); });
+    return true;
 }
 
 bool read_reg(Bench& bench, uint32_t byte_addr, uint32_t* value, uint64_t* pauses = nullptr) {
@@ -400,7 +404,7 @@ bool irq_handler() {
     Bench bench("irq_handler", 13);
     Image image;
     if (!make_image(image, true)) return bench.fail("cannot read the handler or GCD listings");
-    gcd_cores(bench, image.entry);
+    bench.set_cores([] { return new tb::DirectedCore(); });
     bench.sys.wait_lo = 0;
     bench.sys.wait_hi = 3;
     bench.ram.mode = ks::GrantMode::kRandom;
@@ -408,12 +412,19 @@ bool irq_handler() {
     bench.ram.latency_hi = 1;
     if (!start_and_init(bench)) return false;
     backdoor_load(bench, image);
+    // The monitor's alarm on a latency above THRESHOLD, programmed by the core before the
+    // routine starts from its boot stub.
+    constexpr uint32_t kThreshold = 12;
+    if (!write_reg(bench, slot_byte(kSlotIrqmon, ki::kOffThreshold), kThreshold)) return false;
+    if (!write_reg(bench, slot_byte(kSlotIrqmon, ki::kOffCtrl), ki::kCtrlAlarmEn)) return false;
+    const uint32_t entry = image.entry;
+    bench.set_cores([entry] { return new tb::GcdCore(entry); });
     tb::Rng rng(1301);
     const int lines = bench.params.mon_lines();
     uint32_t mask = 0;
     LineLog log[8];
     bool previous[8] = {};
-    uint64_t answered = 0, sum = 0, served = 0, line_count[8] = {};
+    uint64_t answered = 0, sum = 0, served = 0, withdrawn = 0, line_count[8] = {};
     uint32_t max_latency = 0, min_latency = 0xFFFFFFFFu, last = 0, service_last = 0, service_max = 0;
     bool raising = true;
     uint64_t core_irq_rises = 0;
@@ -439,6 +450,7 @@ bool irq_handler() {
             LineLog& entry = log[line];
             if (own && !previous[line]) entry = {true, false, now, 0};
             if (!own && previous[line]) {
+                if (entry.active && !entry.fetched) ++withdrawn;
                 if (entry.fetched) {
                     ++served;
                     service_last = static_cast<uint32_t>(now - entry.fetch);
@@ -470,7 +482,7 @@ bool irq_handler() {
     // The monitor's registers, read by the core, against the log.
     bench.on_cycle = nullptr;
     bench.after_edge = nullptr;
-    directed_cores(bench);
+    if (!directed_cores(bench)) return false;
     if (!bench.run(bench.params.delay + 4)) return false;
     uint32_t count = 0, total = 0, max_reg = 0, min_reg = 0, last_reg = 0;
     const uint32_t base = slot_byte(kSlotIrqmon, 0);
@@ -479,7 +491,9 @@ bool irq_handler() {
     if (!read_reg(bench, base + ki::kOffMax, &max_reg)) return false;
     if (!read_reg(bench, base + ki::kOffMin, &min_reg)) return false;
     if (!read_reg(bench, base + ki::kOffLast, &last_reg)) return false;
-    uint32_t service_last_reg = 0, service_max_reg = 0;
+    uint32_t service_last_reg = 0, service_max_reg = 0, withdrawn_reg = 0, unanswered_reg = 0;
+    if (!read_reg(bench, base + ki::kOffWithdrawn, &withdrawn_reg)) return false;
+    if (!read_reg(bench, base + ki::kOffUnanswered, &unanswered_reg)) return false;
     if (!read_reg(bench, base + ki::kOffServiceLast, &service_last_reg)) return false;
     if (!read_reg(bench, base + ki::kOffServiceMax, &service_max_reg)) return false;
     bool lines_ok = true;
@@ -497,6 +511,14 @@ bool irq_handler() {
     figure("irqmon MIN latency equals the event log", double(min_reg), "= log", min_reg == min_latency);
     figure("irqmon LAST latency equals the event log", double(last_reg), "= log", last_reg == last);
     figure("irqmon per-line counts equal the event log", double(lines - 4), "lines", lines_ok);
+    uint32_t irq_status = 0, mon_status = 0;
+    if (!read_reg(bench, kPlasmaStatusByte, &irq_status)) return false;
+    if (!read_reg(bench, base + ki::kOffStatus, &mon_status)) return false;
+    const bool above = max_latency > kThreshold;
+    figure("irqmon alarm (IRQ_STATUS bit 4) after a latency above THRESHOLD", double(max_latency), "> 12",
+           above && ((irq_status >> kIrqAlarm) & 1u) == 1u && (mon_status & ki::kStatusLatency) != 0);
+    figure("irqmon WITHDRAWN equals the event log", double(withdrawn_reg), "= log", withdrawn_reg == withdrawn);
+    figure("irqmon UNANSWERED (no limit set)", double(unanswered_reg), "0", unanswered_reg == 0);
     figure("irqmon SERVICE_LAST equals the event log", double(service_last_reg), "= log", service_last_reg == service_last);
     figure("irqmon SERVICE_MAX equals the event log", double(service_max_reg), "= log",
            service_max_reg == service_max && served == answered);
@@ -530,7 +552,7 @@ bool ram_errors() {
     if (!wait_done(bench)) return false;
     bench.on_cycle = nullptr;
     if (!check_gcd(bench, image)) return false;
-    directed_cores(bench);
+    if (!directed_cores(bench)) return false;
     if (!bench.run(bench.params.delay + 4)) return false;
     // The scrubber corrects what the core did not read; the counts are read once no lane
     // holds an error, so no count changes during the reads.
@@ -645,7 +667,7 @@ bool lockstep_flip() {
         // The error as the system reads it: SYS_STATUS, the lockstep's STATUS, the loader.
         bench.on_cycle = nullptr;
         bench.after_edge = nullptr;
-        directed_cores(bench);
+        if (!directed_cores(bench)) return false;
         if (!bench.run(bench.params.delay + 4)) return false;
         uint32_t sys_status = 0, ls_status = 0;
         if (!read_reg(bench, slot_byte(kSlotRegs, kRegSysStatus), &sys_status)) return false;
@@ -668,7 +690,7 @@ bool lockstep_flip() {
 // ---- (6) stuck peripheral on m_sys_*, (7) stuck APB completer ----
 bool stuck_target(bool apb_slot) {
     Bench bench(apb_slot ? "apb_stuck" : "sys_stuck", apb_slot ? 17 : 16);
-    directed_cores(bench);
+    bench.set_cores([] { return new tb::DirectedCore(); });
     if (!start_and_init(bench)) return false;
     const uint32_t offset = 0x40;
     const uint32_t target = apb_slot ? slot_byte(kSlotExt, offset) : 0x30000100u;
@@ -745,7 +767,7 @@ bool apb_stuck() { return stuck_target(true); }
 // ---- (8) APB windows, unmapped slot and PSLVERR, bus-error record ----
 bool apb_errors() {
     Bench bench("apb_errors", 18);
-    directed_cores(bench);
+    bench.set_cores([] { return new tb::DirectedCore(); });
     if (!start_and_init(bench)) return false;
     uint32_t value = 0;
     uint64_t pauses = 0, max_pauses_ok = 0, max_pauses_err = 0;
@@ -824,7 +846,7 @@ bool apb_errors() {
 // across a system reset ----
 bool directed_cases() {
     Bench bench("directed_cases", 19);
-    directed_cores(bench);
+    bench.set_cores([] { return new tb::DirectedCore(); });
     if (!start_and_init(bench)) return false;
     const uint32_t words = bench.ram.words();
     const uint32_t ram_byte = (words - 4) << 2;
