@@ -81,7 +81,7 @@ define KL_DL_RULE
 $(BUILD)/kite_lockstep/unit_dl_$(1)_$(2)/Vkl_delay_line: $(KL_TB_DIR)/unit_delay_line.cpp \
 		rtl/kite_lockstep/kl_delay_line.v $(KL_SVA) rtl/kite_lockstep/kl_defs.vh
 	@mkdir -p $$(dir $$@)
-	$(VERILATOR) $(VL_SIM_FLAGS) $$(dir $$@) -Irtl/kite_lockstep -Irtl/common --top-module kl_delay_line \
+	$(VERILATOR) $$(VL_SIM_FLAGS) $$(dir $$@) -Irtl/kite_lockstep -Irtl/common --top-module kl_delay_line \
 		-o Vkl_delay_line -GWIDTH=$(1) -GDEPTH=$(2) "-GRESET_VALUE=$(1)'h400000001" \
 		-CFLAGS -DUNIT_WIDTH=$(1) -CFLAGS -DUNIT_DEPTH=$(2) rtl/kite_lockstep/kl_delay_line.v \
 		$(filter %kl_delay_line_sva.sv,$(KL_SVA)) $(KL_TB_DIR)/unit_delay_line.cpp
@@ -100,7 +100,7 @@ define KL_REGS_RULE
 $(BUILD)/kite_lockstep/unit_regs_$(1)/Vkl_regs: $(KL_TB_DIR)/unit_regs.cpp $(KL_TB_DIR)/kl_model.cpp \
 		$(KL_TB_DIR)/kl_model.h rtl/kite_lockstep/kl_regs.v $(KL_SVA) rtl/kite_lockstep/kl_defs.vh
 	@mkdir -p $$(dir $$@)
-	$(VERILATOR) $(VL_SIM_FLAGS) $$(dir $$@) -Irtl/kite_lockstep -Irtl/common --top-module kl_regs \
+	$(VERILATOR) $$(VL_SIM_FLAGS) $$(dir $$@) -Irtl/kite_lockstep -Irtl/common --top-module kl_regs \
 		-o Vkl_regs $$(addprefix -G,$(KL_REGS_PARAMS_$(1))) -CFLAGS -I$(CURDIR)/$(KL_TB_DIR) \
 		$$(addprefix -CFLAGS -DHARNESS_,$(KL_REGS_PARAMS_$(1))) rtl/kite_lockstep/kl_regs.v \
 		$(filter %kl_regs_sva.sv,$(KL_SVA)) $(KL_TB_DIR)/unit_regs.cpp $(KL_TB_DIR)/kl_model.cpp
@@ -108,6 +108,10 @@ endef
 $(foreach build,$(KL_REGS_BUILDS),$(eval $(call KL_REGS_RULE,$(build))))
 KL_REGS_BINS := $(foreach build,$(KL_REGS_BUILDS),$(BUILD)/kite_lockstep/unit_regs_$(build)/Vkl_regs)
 KL_UNIT_BINS := $(KL_DL_BINS) $(KL_REGS_BINS)
+
+# Coverage (blocks.mk): every Verilator binary of the tests, each named V<top module>.
+kite_lockstep_COV_BINS = $(KL_BINS) $(KL_UNIT_COMPARE) $(KL_UNIT_BINS)
+kite_lockstep_COV_KNOWN = $(KL_KNOWN_ISSUES)
 
 # Builds the binaries $(JOBS) at a time, then runs every test of every build, $(JOBS) at a
 # time and the longest first, one log each; a known issue reports its verdict without
