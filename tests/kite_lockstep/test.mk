@@ -120,11 +120,11 @@ kite_lockstep_COV_KNOWN = $(KL_KNOWN_ISSUES)
 test-kite_lockstep: test-kite_lockstep-params
 	@$(MAKE) --no-print-directory -j$(JOBS) $(KL_BINS) $(KL_UNIT_COMPARE) $(KL_UNIT_BINS)
 	@for bin in $(KL_UNIT_BINS); do \
-		$$bin $(KL_RUN_ARGS) +verilator+seed+$(KL_SEED) > $$(dirname $$bin)/run.log 2>&1 \
+		$$bin $$(basename $$(dirname $$bin)) $(KL_RUN_ARGS) +verilator+seed+$(KL_SEED) > $$(dirname $$bin)/run.log 2>&1 \
 			&& grep -E "^(FIGURE|PASS)" $$(dirname $$bin)/run.log \
 			|| { grep -E "^(FIGURE|FAIL)" $$(dirname $$bin)/run.log | head -n 20; echo "FAIL $$bin"; exit 1; }; \
 	done
-	@$(KL_UNIT_COMPARE) $(KL_RUN_ARGS) +verilator+seed+$(KL_SEED) > $(dir $(KL_UNIT_COMPARE))run.log 2>&1 \
+	@$(KL_UNIT_COMPARE) unit_compare $(KL_RUN_ARGS) +verilator+seed+$(KL_SEED) > $(dir $(KL_UNIT_COMPARE))run.log 2>&1 \
 		&& grep -E "^(FIGURE|PASS)" $(dir $(KL_UNIT_COMPARE))run.log \
 		|| { grep -E "^(FIGURE|FAIL)" $(dir $(KL_UNIT_COMPARE))run.log | head -n 20; echo "FAIL kl_compare unit"; exit 1; }
 	@set -o pipefail; for build in $(KL_BUILDS); do \
@@ -148,6 +148,17 @@ test-kite_lockstep: test-kite_lockstep-params
 			echo "FAIL $$0 $$1 seed $$2 (log: $$log)"; exit 1; \
 		fi'
 	@echo "test-kite_lockstep: PASS"
+
+# The unit tests alone (kl_compare, kl_delay_line, kl_regs): the mutant table's unit target.
+.PHONY: test-kite_lockstep-units
+test-kite_lockstep-units:
+	@$(MAKE) --no-print-directory -j$(JOBS) $(KL_UNIT_COMPARE) $(KL_UNIT_BINS)
+	@for bin in $(KL_UNIT_COMPARE) $(KL_UNIT_BINS); do \
+		$$bin $$(basename $$(dirname $$bin)) $(KL_RUN_ARGS) +verilator+seed+$(KL_SEED) > $$(dirname $$bin)/run.log 2>&1 \
+			&& grep -E "^PASS" $$(dirname $$bin)/run.log \
+			|| { grep -E "^(FIGURE|FAIL)" $$(dirname $$bin)/run.log | head -n 20; echo "FAIL $$bin"; exit 1; }; \
+	done
+	@echo "test-kite_lockstep-units: PASS"
 
 # The bench and tests with a second reference model standing in for the design.
 $(BUILD)/kite_lockstep/model/Vlockstep: $(KL_LIB) $(KL_TB_DIR)/dut_model.cpp $(KL_HEADERS)
