@@ -334,6 +334,30 @@ bool Bench::start() {
     return true;
 }
 
+bool Bench::start_single_reset() {
+    compare_on_ = false;
+    compare_tdo = false;
+    context_->assertOn(false);
+    top_->trst_n = 1;
+    top_->tck = 0;
+    top_->tms = 1;
+    top_->tdi = 0;
+    top_->clk = 0;
+    top_->eval();
+    trst_n_ = false;
+    jtag_model.trst(false);
+    sysctl_req_ = false;
+    top_->trst_n = 0;
+    top_->eval();
+    rst = false;
+    if (!run(2)) return false;
+    rst = true;
+    if (!run(1)) return false;
+    context_->assertOn(true);
+    rst = false;
+    return true;
+}
+
 bool Bench::run(uint64_t cycles) {
     for (uint64_t i = 0; i < cycles; ++i) {
         if (!step()) return false;

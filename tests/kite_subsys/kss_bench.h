@@ -138,6 +138,9 @@ public:
 
     // The power-up sequence: TRST* and rst low together, TAP reset, rst released.
     bool start();
+    // From the random initial state: TRST* low from the start, two cycles with rst low, then
+    // rst for exactly one cycle; the checkers and the comparison judge from that reset edge.
+    bool start_single_reset();
     // One clk cycle (with the tck edges that fall inside it).
     bool step();
     bool run(uint64_t cycles);

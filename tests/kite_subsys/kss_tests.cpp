@@ -1169,6 +1169,35 @@ bool random_mixed() {
     return true;
 }
 
+// ---- idle at the first reset edge from any initial state ----
+bool reset_from_random() {
+    constexpr int kSeeds = 40;
+    int idle = 0;
+    uint64_t compared = 0;
+    for (int k = 0; k < kSeeds; ++k) {
+        Bench bench("reset_from_random seed " + std::to_string(k), 500 + k);
+        bench.primary.driver.reset(new RandomSysCore(900 + k, bench.ram.words()));
+        bench.shadow.driver.reset(new RandomSysCore(900 + k, bench.ram.words()));
+        bench.ram.mode = ks::GrantMode::kRandom;
+        bench.sys.wait_hi = 2;
+        bench.apb.wait_hi = 2;
+        if (!bench.start_single_reset()) return false;
+        // The cycle after the single reset cycle: the subsystem's units idle at the ports.
+        if (!bench.step()) return false;
+        if (!bench.seen.apb_psel && !bench.seen.apb_penable && !bench.seen.core_irq && bench.seen.core_rst &&
+            !bench.seen.sys_req) {
+            ++idle;
+        } else {
+            return bench.fail("not idle in the cycle after the first reset edge");
+        }
+        if (!bench.run(300)) return false;
+        compared += bench.figures.compared_cycles;
+    }
+    figure("idle in the cycle after one reset cycle, random initial state", double(idle), "40 of 40", idle == kSeeds);
+    std::printf("  %llu cycles compared after the reset edges\n", (unsigned long long)compared);
+    return true;
+}
+
 struct TestCase {
     const char* name;
     bool (*run)();
@@ -1178,7 +1207,7 @@ const TestCase kTests[] = {
     {"jtag_load_gcd", jtag_load_gcd}, {"gcd_host_trace", gcd_host_trace}, {"irq_handler", irq_handler},
     {"ram_errors", ram_errors},       {"lockstep_flip", lockstep_flip},   {"sys_stuck", sys_stuck},
     {"apb_stuck", apb_stuck},         {"apb_errors", apb_errors},         {"directed_cases", directed_cases},
-    {"random_mixed", random_mixed},
+    {"random_mixed", random_mixed},   {"reset_from_random", reset_from_random},
 };
 
 }  // namespace

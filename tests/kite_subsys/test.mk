@@ -38,7 +38,7 @@ KSS_BUILDS := default delay0 small
 KSS_PARAMS_default :=
 KSS_PARAMS_delay0 := DELAY=0 EXT_IRQ_W=1
 KSS_PARAMS_small := RAM_BYTES_LOG2=10 TIMEOUT=17 EXT_IRQ_W=8
-KSS_TESTS_small := apb_errors sys_stuck apb_stuck directed_cases random_mixed
+KSS_TESTS_small := apb_errors sys_stuck apb_stuck directed_cases random_mixed reset_from_random
 KSS_BIN = $(BUILD)/kite_subsys/$(1)/Vkite_subsys
 KSS_BINS := $(foreach build,$(KSS_BUILDS),$(call KSS_BIN,$(build)))
 # Tests that fail because the design disagrees with the specification; each is run and
