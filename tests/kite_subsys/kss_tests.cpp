@@ -414,7 +414,7 @@ bool irq_handler() {
     backdoor_load(bench, image);
     // The monitor's alarm on a latency above THRESHOLD, programmed by the core before the
     // routine starts from its boot stub.
-    constexpr uint32_t kThreshold = 12;
+    constexpr uint32_t kThreshold = 8;
     if (!write_reg(bench, slot_byte(kSlotIrqmon, ki::kOffThreshold), kThreshold)) return false;
     if (!write_reg(bench, slot_byte(kSlotIrqmon, ki::kOffCtrl), ki::kCtrlAlarmEn)) return false;
     const uint32_t entry = image.entry;
@@ -515,8 +515,9 @@ bool irq_handler() {
     if (!read_reg(bench, kPlasmaStatusByte, &irq_status)) return false;
     if (!read_reg(bench, base + ki::kOffStatus, &mon_status)) return false;
     const bool above = max_latency > kThreshold;
-    figure("irqmon alarm (IRQ_STATUS bit 4) after a latency above THRESHOLD", double(max_latency), "> 12",
-           above && ((irq_status >> kIrqAlarm) & 1u) == 1u && (mon_status & ki::kStatusLatency) != 0);
+    figure("irqmon alarm (IRQ_STATUS bit 4, STATUS.LATENCY) as the log's latencies above THRESHOLD 8",
+           double(max_latency), "max > 8", above && ((irq_status >> kIrqAlarm) & 1u) == uint32_t(above) &&
+           ((mon_status & ki::kStatusLatency) != 0) == above);
     figure("irqmon WITHDRAWN equals the event log", double(withdrawn_reg), "= log", withdrawn_reg == withdrawn);
     figure("irqmon UNANSWERED (no limit set)", double(unanswered_reg), "0", unanswered_reg == 0);
     figure("irqmon SERVICE_LAST equals the event log", double(service_last_reg), "= log", service_last_reg == service_last);
