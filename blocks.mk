@@ -63,6 +63,9 @@ BLOCK_MUTANTS_PER_CLASS := 10
 # without it makes coverage-<b> fail, never pass.
 COV_BLOCKS ?= $(BLOCKS) $(BLOCKS_PENDING)
 kite_subsys_EXTRA_INCLUDES := rtl rtl/kite_scrub rtl/kite_jtag rtl/kite_lockstep rtl/kite_irqmon
+# The stack's core-to-RAM path (guard, decode, scrubber in series) against the 8 ns port budget,
+# reported by synth-kite_subsys beside the worst feed-through (<b>_NAMED_PATH: name|from|to|ns).
+kite_subsys_NAMED_PATH := core to RAM|s_core_*|m_ram_*|8
 
 BLOCK_INCLUDE_DIRS = rtl/$(1) $(wildcard rtl/common) $($(1)_EXTRA_INCLUDES)
 BLOCK_INCLUDES = $(addprefix -I,$(call BLOCK_INCLUDE_DIRS,$(1)))
@@ -75,7 +78,7 @@ GATE_CELL_SRCS = $(PNR_CELL_MODELS)/primitives.v $(PNR_CELL_MODELS)/sky130_fd_sc
 BLOCK_MUTANTS_CANDIDATES = $(subst grep -nE,grep -HnE,$(subst rtl/*.v,rtl/$(1)/*.v,$(MUTANTS_CANDIDATES)))
 
 define BLOCK_RULES
-.PHONY: lint-$(1) elab-$(1) test-$(1) synth-$(1) formal-$(1) coverage-$(1) mutants-$(1) mutants-draw-$(1) \
+.PHONY: lint-$(1) elab-$(1) test-$(1) formal-$(1) coverage-$(1) mutants-$(1) mutants-draw-$(1) \
 	pnr-$(1) pnr-flow-$(1) pnr-check-$(1) cov-clear-$(1) cov-test-$(1)
 lint-$(1):
 	@test -s rtl/$(1)/$(1).f || { echo "lint-$(1): FAIL, no rtl/$(1)/$(1).f"; exit 1; }
@@ -219,25 +222,6 @@ pnr-check-$(1):
 	[ $$$$status = 0 ] && echo "pnr-check-$(1): PASS" || echo "pnr-check-$(1): FAIL (log: $$(PNR_DIR_$(1))/signoff.log)"; \
 	exit $$$$status
 
-# The stock flow through floorplan, then per-corner timing of the floorplan
-# database (data pins only: resets are not yet buffered there).
-synth-$(1):
-	@test -n "$(FLOW_HOME)" || { echo "synth-$(1): FLOW_HOME is not set"; exit 1; }
-	@test -n "$(PDK_ROOT)" || { echo "synth-$(1): PDK_ROOT is not set"; exit 1; }
-	mkdir -p $(BUILD)/flow/$(1)
-	TMPDIR=/tmp $(MAKE) -C $(BUILD)/flow/$(1) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/$(1)/config.mk \
-		KG_ROOT=$(CURDIR) KG_EXTRA_INCLUDES="$(addprefix $(CURDIR)/,$($(1)_EXTRA_INCLUDES))" \
-		WORK_HOME=$(CURDIR)/$(BUILD)/flow/$(1) NUM_CORES=$(JOBS) floorplan
-	KG_ODB=$(BUILD)/flow/$(1)/results/sky130hd/$(1)/base/2_floorplan.odb \
-		KG_SDC=$(BUILD)/flow/$(1)/results/sky130hd/$(1)/base/2_floorplan.sdc \
-		KG_STAT=$(BUILD)/flow/$(1)/reports/sky130hd/$(1)/base/synth_stat.txt \
-		KG_SLOW_LIB=$(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib/sky130_fd_sc_hd__ss_100C_1v60.lib \
-		KG_FAST_LIB=$(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib/sky130_fd_sc_hd__ff_n40C_1v95.lib \
-		openroad -exit -no_init -no_splash flow/floorplan_sta.tcl > $(BUILD)/flow/$(1)/floorplan_sta.log 2>&1 \
-		|| { tail -n 20 $(BUILD)/flow/$(1)/floorplan_sta.log; echo "synth-$(1): FAIL, sta did not finish"; exit 1; }
-	@grep '^FIGURE\|^FAIL\|^PATH' $(BUILD)/flow/$(1)/floorplan_sta.log; \
-	grep -q '^STA DONE' $(BUILD)/flow/$(1)/floorplan_sta.log || { echo "synth-$(1): FAIL, log incomplete"; exit 1; }; \
-	! grep -q '^FAIL' $(BUILD)/flow/$(1)/floorplan_sta.log && echo "synth-$(1): PASS" || { echo "synth-$(1): FAIL"; exit 1; }
 endef
 
 # Coverage compiled into a block's test binary: its top module from its name, V<top>.
@@ -247,5 +231,34 @@ $(1): $(COV_HOOK)
 endef
 
 $(foreach block,$(BLOCKS) $(BLOCKS_PENDING),$(eval $(call BLOCK_RULES,$(block))))
+define SYNTH_RULES
+.PHONY: synth-$(1)
+# The stock flow through floorplan, then per-corner timing of the floorplan
+# database (data pins only: resets are not yet buffered there).
+synth-$(1):
+	@test -n "$(FLOW_HOME)" || { echo "synth-$(1): FLOW_HOME is not set"; exit 1; }
+	@test -n "$(PDK_ROOT)" || { echo "synth-$(1): PDK_ROOT is not set"; exit 1; }
+	mkdir -p $(BUILD)/flow/$(1)
+	TMPDIR=/tmp $(MAKE) -C $(BUILD)/flow/$(1) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(or $($(1)_FLOW_CONFIG),flow/$(1)/config.mk) \
+		KG_ROOT=$(CURDIR) KG_EXTRA_INCLUDES="$(addprefix $(CURDIR)/,$($(1)_EXTRA_INCLUDES))" \
+		WORK_HOME=$(CURDIR)/$(BUILD)/flow/$(1) NUM_CORES=$(JOBS) floorplan
+	KG_ODB=$(BUILD)/flow/$(1)/results/sky130hd/$(1)/base/2_floorplan.odb \
+		KG_SDC=$(BUILD)/flow/$(1)/results/sky130hd/$(1)/base/2_floorplan.sdc \
+		KG_STAT=$(BUILD)/flow/$(1)/reports/sky130hd/$(1)/base/synth_stat.txt \
+		KG_SLOW_LIB=$(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib/sky130_fd_sc_hd__ss_100C_1v60.lib \
+		KG_FAST_LIB=$(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib/sky130_fd_sc_hd__ff_n40C_1v95.lib \
+		KG_NAMED_PATH="$($(1)_NAMED_PATH)" \
+		openroad -exit -no_init -no_splash flow/floorplan_sta.tcl > $(BUILD)/flow/$(1)/floorplan_sta.log 2>&1 \
+		|| { tail -n 20 $(BUILD)/flow/$(1)/floorplan_sta.log; echo "synth-$(1): FAIL, sta did not finish"; exit 1; }
+	@grep '^FIGURE\|^FAIL\|^PATH' $(BUILD)/flow/$(1)/floorplan_sta.log; \
+	grep -q '^STA DONE' $(BUILD)/flow/$(1)/floorplan_sta.log || { echo "synth-$(1): FAIL, log incomplete"; exit 1; }; \
+	! grep -q '^FAIL' $(BUILD)/flow/$(1)/floorplan_sta.log && echo "synth-$(1): PASS" || { echo "synth-$(1): FAIL"; exit 1; }
+endef
+# The guard takes the same floorplan timing, with its own flow settings; its named path is the
+# core path to m_mem_we against the specification's floorplan target (Timing and implementation).
+kite_guard_FLOW_CONFIG := flow/config.mk
+kite_guard_NAMED_PATH := core to m_mem_we|s_core_*|m_mem_we*|5.5
+$(foreach block,kite_guard $(BLOCKS) $(BLOCKS_PENDING),$(eval $(call SYNTH_RULES,$(block))))
+
 $(foreach block,$(filter $(COV_BLOCKS),$(BLOCKS) $(BLOCKS_PENDING)),\
 	$(foreach bin,$($(block)_COV_BINS),$(eval $(call BLOCK_COV_BIN_RULE,$(bin)))))

@@ -1,7 +1,8 @@
 # Timing of a companion block's floorplan database at the slow and fast corners:
 # worst setup slack, the longest input-to-output (combinational feed-through)
 # path against the 8 ns port budget, and the synthesized size.
-# Inputs from the environment: KG_ODB, KG_SDC, KG_STAT, KG_SLOW_LIB, KG_FAST_LIB.
+# Inputs from the environment: KG_ODB, KG_SDC, KG_STAT, KG_SLOW_LIB, KG_FAST_LIB, and
+# optionally KG_NAMED_PATH (a path with its own limit, checked at the slow corner).
 # Each result is a FIGURE line (or FAIL); STA DONE marks a complete run.
 set failures 0
 proc figure {name value target ok} {
@@ -45,6 +46,26 @@ foreach corner {slow fast} {
   }
 }
 report_checks -path_delay max -corner slow -format full
+
+# A named combinational path with its own limit, when the block's make rule gives one in
+# KG_NAMED_PATH as "name|input ports|output ports|limit ns" (port patterns as get_ports takes).
+if {[info exists ::env(KG_NAMED_PATH)] && $::env(KG_NAMED_PATH) ne ""} {
+  lassign [split $::env(KG_NAMED_PATH) "|"] path_name path_from path_to path_limit
+  foreach corner {slow fast} {
+    set paths [find_timing_paths -from [get_ports $path_from] -to [get_ports $path_to] \
+      -path_delay max -corner $corner]
+    if {[llength $paths] == 0} {
+      puts "FAIL no path $path_name ($path_from to $path_to) at $corner"
+      incr failures
+      continue
+    }
+    set worst [lindex $paths 0]
+    set delay [expr {[$worst data_arrival_time] * 1e9 - 6.0}]
+    figure "path $path_name $corner ns" [format %.3f $delay] "<= $path_limit" \
+      [expr {$corner ne "slow" || $delay <= $path_limit}]
+    puts "PATH $path_name $corner ends at [get_full_name [$worst pin]]"
+  }
+}
 
 set stat [read [open $::env(KG_STAT)]]
 # A hierarchical synthesis lists each kept module alone, then the whole design under
