@@ -1410,9 +1410,11 @@ structure:
   extracts no adder cells (a subtractor's carry chain) on the core path.
 
 Target: ``s_core_*`` to ``m_mem_we`` at most 5.5 ns at the slow corner in the
-floorplan timing (the stock flow through floorplan on ``flow/config.mk``, then
-``flow/floorplan_sta.tcl``, as the companion blocks' ``make synth-<block>``
-runs it), inside the 8 ns port budget that ``make pnr`` signs off.
+floorplan timing (``make synth-kite_guard``: the stock flow through floorplan
+on ``flow/config.mk``, then ``flow/floorplan_sta.tcl``, as the companion
+blocks' ``make synth-<block>`` runs it), inside the 8 ns port budget that
+``make pnr`` signs off after routing. The floorplan figure has no wire delay
+and no buffering: it shows the logic's depth, not the routed path.
 
 Targets and the make targets that measure them
 ==============================================
@@ -1460,8 +1462,7 @@ Targets and the make targets that measure them
      - ``make pnr``
    * - core path ``s_core_*`` to ``m_mem_we``, floorplan, slow corner
      - at most 5.5 ns
-     - floorplan timing (Timing and implementation); no make target runs it
-       for the guard yet
+     - ``make synth-kite_guard``
 
 Verification
 ============
