@@ -44,6 +44,10 @@ void KiModel::reset() {
     first_latency_ = 0;
     first_stamp_ = 0;
     stamp_ = 0;
+    previous_ = 0;
+    line_en_ = params_.line_mask();
+    line_alarm_ = 0;
+    for (int line = 0; line < kLines; ++line) line_threshold_[line] = line < params_.irq_w ? params_.cnt_max() : 0;
     clear_stats();
 }
 
@@ -58,7 +62,9 @@ int KiModel::bin_of(uint32_t latency) const {
 bool KiModel::mapped(uint32_t offset) const {
     offset &= 0xFFC;
     if (offset < kOffHistBase) return offset <= kOffFirstStamp;
-    return offset < kOffMapEnd;
+    if (offset < kOffMapEnd) return true;
+    if (offset == kOffLineEn || offset == kOffLineAlarm) return true;
+    return offset >= kOffLineThresholdBase && offset < kOffLineThresholdEnd;
 }
 
 uint32_t KiModel::read_reg(uint32_t offset) const {
@@ -69,7 +75,12 @@ uint32_t KiModel::read_reg(uint32_t offset) const {
         if (line >= params_.irq_w) return 0;
         return (offset & 4) ? line_max_[line] : line_count_[line];
     }
+    if (offset >= kOffLineThresholdBase && offset < kOffLineThresholdEnd) {
+        return line_threshold_[(offset - kOffLineThresholdBase) / 4];
+    }
     switch (offset) {
+    case kOffLineEn: return line_en_;
+    case kOffLineAlarm: return line_alarm_;
     case kOffId: return kIdValue;
     case kOffConfig: return uint32_t(params_.irq_w) | (uint32_t(params_.cnt_w) << 8);
     case kOffCtrl: return alarm_en_ ? kCtrlAlarmEn : 0;
@@ -119,16 +130,24 @@ void KiModel::step(const KiInputs& in) {
     int record_line = -1;
     uint32_t record_kind = 0;
     uint32_t record_latency = 0;
+    uint32_t latency_lines = 0;
+    uint32_t unanswered_lines = 0;
     Line next_lines[kLines];
     for (int index = 0; index < params_.irq_w; ++index) {
         const Line& line = lines_[index];
         Line next = line;
         const bool high = (in.irq >> index) & 1;
+        const bool rise = high && !((previous_ >> index) & 1);
         bool alarm = false;
         uint32_t alarm_kind = 0;
+        if (!((line_en_ >> index) & 1)) {
+            // Disabled: no event of any kind, a measurement in flight is dropped.
+            next_lines[index] = Line();
+            continue;
+        }
         switch (line.state) {
         case LineState::kIdle:
-            if (high) {
+            if (rise) {
                 if (limit_ == 0) {
                     events_.push_back({EventKind::kUnanswered, index, 0, this_cycle});
                     next.state = LineState::kOverdue;
@@ -136,6 +155,7 @@ void KiModel::step(const KiInputs& in) {
                     alarm = true;
                     alarm_kind = 1;
                     unanswered_alarm = true;
+                    unanswered_lines |= 1u << index;
                 } else {
                     next.state = LineState::kWait;
                     next.count = 1;
@@ -151,10 +171,11 @@ void KiModel::step(const KiInputs& in) {
                 events_.push_back({EventKind::kAnswered, index, line.count, this_cycle});
                 next.state = LineState::kServe;
                 next.count = 1;
-                if (line.count > threshold_) {
+                if (line.count > line_threshold_[index]) {
                     alarm = true;
                     alarm_kind = 0;
                     latency_alarm = true;
+                    latency_lines |= 1u << index;
                 }
             } else if (line.count >= limit_) {
                 events_.push_back({EventKind::kUnanswered, index, line.count, this_cycle});
@@ -163,6 +184,7 @@ void KiModel::step(const KiInputs& in) {
                 alarm = true;
                 alarm_kind = 1;
                 unanswered_alarm = true;
+                unanswered_lines |= 1u << index;
             } else {
                 next.count = std::min(line.count + 1, cnt_max);
             }
@@ -197,6 +219,9 @@ void KiModel::step(const KiInputs& in) {
     const uint32_t offset = in.paddr & 0xFFC;
     const bool clear_cmd = write && offset == kOffCmd && (in.pwdata & kCmdClearStats);
     const uint32_t status_w1c = (write && offset == kOffStatus) ? (in.pwdata & 7u) : 0;
+    const uint32_t line_mask = params_.line_mask();
+    const uint32_t line_alarm_mask = line_mask | (line_mask << kLineAlarmUnansweredLsb);
+    const uint32_t line_alarm_w1c = (write && offset == kOffLineAlarm) ? (in.pwdata & line_alarm_mask) : 0;
 
     KiOutputs next_out;
     next_out.pready = true;
@@ -249,19 +274,30 @@ void KiModel::step(const KiInputs& in) {
         first_stamp_ = 0;
     }
     status_ = status_next;
+    line_alarm_ = (line_alarm_ & ~line_alarm_w1c) | latency_lines | (unanswered_lines << kLineAlarmUnansweredLsb);
 
     // Register writes other than STATUS and CMD.
     if (write) {
         switch (offset) {
         case kOffCtrl: alarm_en_ = (in.pwdata & kCtrlAlarmEn) != 0; break;
         case kOffLimit: limit_ = in.pwdata & cnt_max; break;
-        case kOffThreshold: threshold_ = in.pwdata & cnt_max; break;
+        case kOffThreshold:
+            threshold_ = in.pwdata & cnt_max;
+            for (int line = 0; line < params_.irq_w; ++line) line_threshold_[line] = threshold_;
+            break;
         case kOffBinWidth: bin_width_ = in.pwdata & cnt_max; break;
-        default: break;
+        case kOffLineEn: line_en_ = in.pwdata & line_mask; break;
+        default:
+            if (offset >= kOffLineThresholdBase && offset < kOffLineThresholdEnd) {
+                const int line = static_cast<int>((offset - kOffLineThresholdBase) / 4);
+                if (line < params_.irq_w) line_threshold_[line] = in.pwdata & cnt_max;
+            }
+            break;
         }
     }
 
     for (int index = 0; index < params_.irq_w; ++index) lines_[index] = next_lines[index];
+    previous_ = in.irq & line_mask;
     ++stamp_;
     out_ = next_out;
 }

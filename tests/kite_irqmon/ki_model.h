@@ -12,6 +12,7 @@ struct KiParams {
     uint32_t vector_addr = 15;
     int cnt_w = 16;
     uint32_t cnt_max() const { return (1u << cnt_w) - 1; }
+    uint32_t line_mask() const { return (1u << irq_w) - 1; }
     uint32_t sum_max() const { return cnt_w + 8 >= 32 ? 0xFFFFFFFFu : (1u << (cnt_w + 8)) - 1; }
 };
 
@@ -40,11 +41,16 @@ constexpr uint32_t kOffFirstStamp = 0x050;
 constexpr uint32_t kOffHistBase = 0x060;
 constexpr uint32_t kOffLineBase = 0x080;
 constexpr uint32_t kOffMapEnd = 0x0C0;
+constexpr uint32_t kOffLineEn = 0x100;
+constexpr uint32_t kOffLineAlarm = 0x104;
+constexpr uint32_t kOffLineThresholdBase = 0x120;
+constexpr uint32_t kOffLineThresholdEnd = 0x140;
 inline uint32_t off_hist(int bin) { return kOffHistBase + 4u * bin; }
 inline uint32_t off_line_count(int line) { return kOffLineBase + 8u * line; }
 inline uint32_t off_line_max(int line) { return kOffLineBase + 8u * line + 4u; }
+inline uint32_t off_line_threshold(int line) { return kOffLineThresholdBase + 4u * line; }
 
-constexpr uint32_t kIdValue = 0x4B490001u;
+constexpr uint32_t kIdValue = 0x4B490100u;
 constexpr uint32_t kStatusLatency = 1u << 0;
 constexpr uint32_t kStatusUnanswered = 1u << 1;
 constexpr uint32_t kStatusRecord = 1u << 2;
@@ -52,6 +58,7 @@ constexpr int kStatusPendingLsb = 8;
 constexpr uint32_t kCtrlAlarmEn = 1u << 0;
 constexpr uint32_t kCmdClearStats = 1u << 0;
 constexpr int kFirstKindBit = 8;
+constexpr int kLineAlarmUnansweredLsb = 8;
 constexpr uint32_t kBinWidthReset = 8;
 constexpr int kLines = 8;
 constexpr int kBins = 8;
@@ -104,6 +111,8 @@ public:
     const std::vector<KiEvent>& events() const { return events_; }
     uint64_t cycle() const { return cycle_; }
     LineState line_state(int line) const { return lines_[line].state; }
+    uint32_t line_threshold(int line) const { return line_threshold_[line]; }
+    bool line_enabled(int line) const { return (line_en_ >> line) & 1; }
     const KiParams& params() const { return params_; }
 
 private:
@@ -129,6 +138,11 @@ private:
     uint32_t first_latency_ = 0;
     uint32_t first_stamp_ = 0;
     uint32_t stamp_ = 0;
+    // Release 1.0: previous samples, per-line enable, thresholds and alarm bits.
+    uint32_t previous_ = 0;
+    uint32_t line_en_ = 0;
+    uint32_t line_alarm_ = 0;
+    uint32_t line_threshold_[kLines] = {};
     // Statistics.
     uint32_t line_count_[kLines] = {};
     uint32_t line_max_[kLines] = {};

@@ -139,6 +139,10 @@ struct EventLog {
     KiParams params;
     uint32_t limit = 0;
     uint32_t threshold = 0;
+    uint32_t thresholds[kLines] = {};   // LINE_THRESHOLD of each line
+    uint32_t enabled = 0xFFu;           // LINE_EN as it applies in the cycle processed
+    uint32_t line_alarm = 0;            // LINE_ALARM bits since their last clear
+    uint64_t dropped = 0;               // measurements in flight dropped by a disable
     uint32_t bin_width = 1;
     LineRecord lines[kLines];
     bool previous[kLines] = {};
@@ -169,6 +173,13 @@ struct EventLog {
         for (int line = 0; line < params.irq_w; ++line) {
             const bool high = (levels >> line) & 1;
             LineRecord& record = lines[line];
+            if (!((enabled >> line) & 1)) {
+                // Disabled: no event; a measurement in flight is left out of the log.
+                dropped += record.active;
+                record = LineRecord();
+                previous[line] = high;
+                continue;
+            }
             if (high && !previous[line]) {
                 record = LineRecord();
                 record.active = true;
@@ -201,9 +212,10 @@ struct EventLog {
                 min_latency = std::min(min_latency, latency);
                 max_latency = std::max(max_latency, latency);
                 ++hist[bin_width == 0 ? 7 : std::min<uint32_t>(7, latency / bin_width)];
-                if (latency > threshold) {
+                if (latency > thresholds[line]) {
                     ++above_threshold;
                     latency_alarm = true;
+                    line_alarm |= 1u << line;
                 } else {
                     ++at_or_below;
                 }
@@ -212,6 +224,7 @@ struct EventLog {
                 record.overdue = true;
                 ++unanswered;
                 unanswered_alarm = true;
+                line_alarm |= 1u << (kLineAlarmUnansweredLsb + line);
                 events.push_back({EventKind::kUnanswered, line, static_cast<uint32_t>(wait), cycle});
             }
         }
@@ -239,6 +252,8 @@ struct EventLog {
             }
             return true;
         }
+        case kOffLineAlarm: value = line_alarm; return true;
+        case kOffLineEn: value = enabled & params.line_mask(); return true;
         case kOffLast: value = last; return true;
         case kOffMin: value = answered ? min_latency : params.cnt_max(); return true;
         case kOffMax: value = max_latency; return true;
@@ -335,6 +350,11 @@ bool run_system(Bench& bench, const SystemConfig& config) {
     bench.write(kOffThreshold, config.threshold);
     bench.write(kOffBinWidth, config.bin_width);
     bench.write(kOffCtrl, kCtrlAlarmEn);
+    uint32_t thresholds[kLines];
+    for (int line = 0; line < kLines; ++line) {
+        thresholds[line] = config.line_thresholds ? config.threshold + line : config.threshold;
+        if (config.line_thresholds) bench.write(off_line_threshold(line), thresholds[line]);
+    }
     bench.write(kOffCmd, kCmdClearStats);
     if (bench.failed()) return false;
 
@@ -342,10 +362,14 @@ bool run_system(Bench& bench, const SystemConfig& config) {
     log.params = params;
     log.limit = limit;
     log.threshold = config.threshold;
+    for (int line = 0; line < kLines; ++line) log.thresholds[line] = thresholds[line];
+    log.enabled = params.line_mask();
+    const int toggled_line = params.irq_w - 1;
+    uint64_t enable_writes = 0;
     log.bin_width = config.bin_width;
 
     std::vector<uint32_t> rotation = {kOffCount, kOffLast, kOffMin, kOffMax, kOffServiceMax, kOffWithdrawn,
-                                      kOffUnanswered};
+                                      kOffUnanswered, kOffLineAlarm, kOffLineEn};
     for (int bin = 0; bin < kBins; ++bin) rotation.push_back(off_hist(bin));
     for (int line = 0; line < kLines; ++line) {
         rotation.push_back(off_line_count(line));
@@ -394,6 +418,10 @@ bool run_system(Bench& bench, const SystemConfig& config) {
             if (round_pos >= round.size()) {
                 round = {{false, kOffStatus, 0}, {true, kOffStatus, 7}, {false, kOffSum, 0},
                          {false, kOffServiceLast, 0}, {false, rotation[rotation_next], 0}};
+                if (config.line_thresholds) round.push_back({true, kOffLineAlarm, 0xFFFFu});
+                if (config.toggle_line && chance(1.0 / 16)) {
+                    round.push_back({true, kOffLineEn, log.enabled ^ (1u << toggled_line)});
+                }
                 rotation_next = (rotation_next + 1) % rotation.size();
                 round_pos = 0;
             }
@@ -414,9 +442,16 @@ bool run_system(Bench& bench, const SystemConfig& config) {
                 log.latency_alarm = false;
                 log.unanswered_alarm = false;
             }
+            // Set wins: this cycle's events still set the bits.
+            if (op.write && op.offset == kOffLineAlarm) log.line_alarm &= ~op.data;
         }
 
         log.process(now, memory.sources & line_mask, fetch);
+        // A LINE_EN write takes effect at the edge ending its access phase.
+        if (apb_phase == 1 && bench.in.penable && round[round_pos].write && round[round_pos].offset == kOffLineEn) {
+            log.enabled = round[round_pos].data & line_mask;
+            ++enable_writes;
+        }
 #ifndef KI_MODEL_ONLY
         design_events.clear();
         design_latency_alarm = -1;
@@ -439,7 +474,7 @@ bool run_system(Bench& bench, const SystemConfig& config) {
         bool want_latency_alarm = false;
         bool want_unanswered_alarm = false;
         for (const auto& event : log.events) {
-            want_latency_alarm |= event.kind == EventKind::kAnswered && event.value > log.threshold;
+            want_latency_alarm |= event.kind == EventKind::kAnswered && event.value > log.thresholds[event.line];
             want_unanswered_alarm |= event.kind == EventKind::kUnanswered;
         }
         if (design_latency_alarm != int(want_latency_alarm) || design_unanswered_alarm != int(want_unanswered_alarm)) {
@@ -534,6 +569,8 @@ bool run_system(Bench& bench, const SystemConfig& config) {
     figure("latency max", double(log.max_latency), "cycles", true);
     figure("service time max", double(log.service_max), "cycles", true);
     figure("latencies above threshold", double(log.above_threshold), "count", true);
+    figure("LINE_EN writes (one line toggled)", double(enable_writes), "count", !config.toggle_line || enable_writes > 0);
+    figure("measurements dropped by a disable", double(log.dropped), "count", !config.toggle_line || log.dropped > 0);
     figure("events equal in model and event log (all)", double(events_checked), "count", events_checked > 0);
     figure("design events equal to the event log (all)", double(design_events_checked), "count",
            design_events_checked == events_checked && events_checked > 0);
@@ -551,6 +588,9 @@ bool run_system(Bench& bench, const SystemConfig& config) {
     figure("interrupts taken by the core model", double(iss.interrupts_taken()), "count", entries_ok);
     if (!entries_ok) return bench.fail("interrupt entries of the core model not as the program implies");
     if (!enough) return bench.fail("too few interrupts measured before the cycle limit");
+    if (config.toggle_line && (enable_writes == 0 || log.dropped == 0)) {
+        return bench.fail("the toggled line was never disabled with a measurement in flight");
+    }
     if (hist_total != count) return bench.fail("histogram total differs from COUNT");
     if (runs_gcd && gcd_runs == 0) return bench.fail("no GCD run completed");
     if (design_events_checked != events_checked) return bench.fail("design events not all checked");

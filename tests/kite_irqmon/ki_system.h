@@ -24,6 +24,10 @@ struct SystemConfig {
     uint32_t limit = 0;                // 0: CNT_MAX
     uint32_t threshold = 9;
     uint32_t bin_width = 3;
+    // Release 1.0: LINE_THRESHOLD[i] = threshold + i (after the THRESHOLD write), and one line
+    // (the highest) disabled and re-enabled through LINE_EN at random times.
+    bool line_thresholds = false;
+    bool toggle_line = false;
 };
 
 bool run_system(Bench& bench, const SystemConfig& config);

@@ -84,6 +84,8 @@ bool test_reset_values(Bench& bench) {
                 bench.write(kOffThreshold, 1);
                 bench.write(kOffCtrl, 1);
                 bench.write(kOffBinWidth, 0);
+                bench.write(kOffLineEn, static_cast<uint32_t>(rng()));
+                bench.write(off_line_threshold(0), 2);
             }
         }
         bench.in = KiInputs();
@@ -131,7 +133,10 @@ bool test_reset_values(Bench& bench) {
         for (int line = 0; line < kLines; ++line) {
             if (!bench.expect(off_line_count(line), 0, "LINE_COUNT")) return false;
             if (!bench.expect(off_line_max(line), 0, "LINE_MAX")) return false;
+            if (!bench.expect(off_line_threshold(line), line < params.irq_w ? cnt_max : 0, "LINE_THRESHOLD")) return false;
         }
+        if (!bench.expect(kOffLineEn, params.line_mask(), "LINE_EN")) return false;
+        if (!bench.expect(kOffLineAlarm, 0, "LINE_ALARM")) return false;
         if (!bench.expect(kOffStamp, uint32_t(bench.cycle - stamp_zero), "STAMP")) return false;
     }
     std::printf("FIGURE %-44s %12d %-10s PASS\n", "cycles from reset to reset values", 1, "cycles");
@@ -143,7 +148,9 @@ bool test_apb_map(Bench& bench) {
     const uint32_t cnt_max = bench.params.cnt_max();
     int unmapped = 0;
     for (uint32_t offset = 0; offset < 0x1000; offset += 4) {
-        const bool want_err = (offset > kOffFirstStamp && offset < kOffHistBase) || offset >= kOffMapEnd;
+        // Unmapped: 0x054..0x05C, 0x0C0..0x0FC, 0x108..0x11C, 0x140..0xFFC.
+        const bool want_err = (offset >= 0x054 && offset <= 0x05C) || (offset >= 0x0C0 && offset <= 0x0FC) ||
+                              (offset >= 0x108 && offset <= 0x11C) || offset >= 0x140;
         bool slverr = false;
         const uint32_t value = bench.read(offset, &slverr);
         if (slverr != want_err) return bench.fail("PSLVERR wrong on a read of offset " + std::to_string(offset));
@@ -348,6 +355,11 @@ bool test_unanswered(Bench& bench) {
     if (!bench.expect(kOffFirstInfo, uint32_t(bench.params.irq_w - 1) | (1u << kFirstKindBit), "FIRST_INFO"))
         return false;
     // LIMIT lowered below a running wait: unanswered in the next cycle, a fetch there does not answer.
+    // With one line, line 0 is the overdue line above: it falls (counting nothing) and rises anew.
+    if (bench.params.irq_w == 1) {
+        set_line(bench, 0, false);
+        bench.tick();
+    }
     bench.write(kOffLimit, 100);
     set_line(bench, 0, true);
     bench.run(12);
@@ -885,6 +897,7 @@ bool test_random(Bench& bench, uint64_t seed, uint64_t cycles) {
     uint64_t events = 0;
     uint64_t answered = 0;
     uint64_t resets = 0;
+    uint64_t new_reg_accesses = 0;
     while (bench.cycle < cycles && !bench.failed()) {
         bench.in.rst = pick(20000) == 0;
         resets += bench.in.rst;
@@ -909,22 +922,30 @@ bool test_random(Bench& bench, uint64_t seed, uint64_t cycles) {
             bench.in.psel = true;
             bench.in.penable = false;
             bench.in.pwrite = pick(3) == 0;
-            const uint32_t which = pick(10);
-            uint32_t offset = which < 7 ? 4 * pick(0x30) : which < 9 ? 4 * pick(0x14) : 4 * pick(0x400);
+            const uint32_t which = pick(12);
+            uint32_t offset = which < 7    ? 4 * pick(0x30)
+                              : which < 9  ? 4 * pick(0x14)
+                              : which < 11 ? kOffLineEn + 4 * pick(0x10)
+                                           : 4 * pick(0x400);
             uint32_t data = static_cast<uint32_t>(rng());
             if (bench.in.pwrite) {
-                // Writes aimed at the control registers with values that make the limits bite.
-                const uint32_t target = pick(8);
+                // Writes aimed at the control registers with values that make the limits bite;
+                // LINE_EN mostly keeps lines enabled so that measurements still happen.
+                const uint32_t target = pick(12);
                 if (target < 2) offset = kOffLimit, data = pick(48);
                 else if (target < 4) offset = kOffThreshold, data = pick(40);
                 else if (target < 5) offset = kOffBinWidth, data = pick(12);
                 else if (target < 6) offset = kOffStatus, data = pick(8);
                 else if (target < 7) offset = kOffCtrl, data = pick(2);
+                else if (target < 8) offset = kOffLineEn, data = pick(3) == 0 ? static_cast<uint32_t>(rng()) : 0xFFu ^ (pick(2) << pick(8));
+                else if (target < 9) offset = kOffLineAlarm, data = static_cast<uint32_t>(rng());
+                else if (target < 11) offset = off_line_threshold(static_cast<int>(pick(8))), data = pick(40);
                 else if (pick(8) == 0) offset = kOffCmd, data = pick(2);
             }
             bench.in.paddr = offset | pick(4);
             bench.in.pwdata = data;
             apb_phase = 1;
+            if (offset >= kOffLineEn && offset < kOffLineThresholdEnd) ++new_reg_accesses;
         } else {
             bench.in.psel = false;
             bench.in.penable = false;
@@ -946,7 +967,356 @@ bool test_random(Bench& bench, uint64_t seed, uint64_t cycles) {
                 "count", events > 1000 ? "PASS" : "FAIL");
     std::printf("FIGURE %-44s %12llu %-10s PASS\n", "random: resets in operation",
                 static_cast<unsigned long long>(resets), "count");
+    std::printf("FIGURE %-44s %12llu %-10s %s\n", "random: LINE_EN/LINE_ALARM/LINE_THRESHOLD accesses",
+                static_cast<unsigned long long>(new_reg_accesses), "count", new_reg_accesses > 1000 ? "PASS" : "FAIL");
     if (events <= 1000 || answered == 0) return bench.fail("random stimulus produced too few events");
+    if (new_reg_accesses <= 1000) return bench.fail("random traffic reached the per-line registers too rarely");
+    return !bench.failed();
+}
+
+// Release 1.0: a write whose access phase falls in the cycle of a vector fetch.
+uint64_t write_with_fetch(Bench& bench, uint32_t offset, uint32_t data) {
+    bench.in.psel = true;
+    bench.in.penable = false;
+    bench.in.pwrite = true;
+    bench.in.paddr = offset;
+    bench.in.pwdata = data;
+    bench.tick();
+    bench.in.penable = true;
+    const uint64_t cycle = fetch(bench);
+    bench.in.psel = false;
+    bench.in.penable = false;
+    bench.in.pwrite = false;
+    return cycle;
+}
+
+// Reads every statistic and status register that a dropped measurement must leave alone.
+struct Snapshot {
+    uint32_t values[8];
+};
+const uint32_t kQuietRegs[8] = {kOffCount, kOffWithdrawn, kOffUnanswered, kOffServiceLast,
+                                kOffServiceMax, kOffSum, kOffLineAlarm, kOffFirstInfo};
+Snapshot snapshot(Bench& bench) {
+    Snapshot shot;
+    for (int index = 0; index < 8; ++index) shot.values[index] = bench.read(kQuietRegs[index]);
+    return shot;
+}
+bool same_as(Bench& bench, const Snapshot& shot, const char* what) {
+    for (int index = 0; index < 8; ++index) {
+        if (!bench.expect(kQuietRegs[index], shot.values[index], what)) return false;
+    }
+    return true;
+}
+
+// A disabled line rises, waits, is fetched, overstays the limit and falls with no event; a line
+// enabled while high is measured from its next rise; the access-phase cycle of a LINE_EN write
+// still has the old value.
+bool test_line_enable(Bench& bench) {
+    const uint32_t limit = 12;
+    const uint32_t mask = bench.params.line_mask();
+    start(bench, limit, 2, 8, true);
+    bench.write(kOffLineEn, 0);
+    if (!bench.expect(kOffLineEn, 0, "LINE_EN all clear")) return false;
+    // Disabled: rise, wait, fetch, service and fall; then a rise held past the limit.
+    set_line(bench, 0, true);
+    bench.run(3);
+    if (!bench.expect(kOffStatus, 0, "STATUS of a disabled high line (not pending)")) return false;
+    fetch(bench);
+    bench.run(3);
+    set_line(bench, 0, false);
+    bench.tick();
+    set_line(bench, 0, true);
+    bench.run(limit + 6);
+    set_line(bench, 0, false);
+    bench.tick();
+    set_line(bench, 0, true);
+    bench.tick();
+    set_line(bench, 0, false);
+    bench.tick();
+    if (bench.last_out.alarm_irq) return bench.fail("alarm_irq from a disabled line");
+    if (!bench.expect(kOffCount, 0, "COUNT of a disabled line")) return false;
+    if (!bench.expect(kOffWithdrawn, 0, "WITHDRAWN of a disabled line")) return false;
+    if (!bench.expect(kOffUnanswered, 0, "UNANSWERED of a disabled line")) return false;
+    if (!bench.expect(kOffServiceMax, 0, "SERVICE_MAX of a disabled line")) return false;
+    if (!bench.expect(kOffStatus, 0, "STATUS of a disabled line")) return false;
+    if (!bench.expect(kOffLineAlarm, 0, "LINE_ALARM of a disabled line")) return false;
+    for (int bin = 0; bin < kBins; ++bin) {
+        if (!bench.expect(off_hist(bin), 0, "HIST of a disabled line")) return false;
+    }
+    // Enabled while high: no rise, so no measurement until the next one.
+    set_line(bench, 0, true);
+    bench.run(2);
+    bench.write(kOffLineEn, 1);
+    bench.run(3);
+    if (!bench.expect(kOffStatus, 0, "STATUS after an enable while high (not pending)")) return false;
+    fetch(bench);
+    bench.run(limit + 3);
+    set_line(bench, 0, false);
+    bench.tick();
+    if (!bench.expect(kOffCount, 0, "COUNT after an enable while high")) return false;
+    if (!bench.expect(kOffUnanswered, 0, "UNANSWERED after an enable while high")) return false;
+    if (!bench.expect(kOffWithdrawn, 0, "WITHDRAWN after an enable while high")) return false;
+    if (!bench.expect(kOffServiceMax, 0, "SERVICE_MAX after an enable while high")) return false;
+    set_line(bench, 0, true);
+    uint64_t rise = bench.cycle;
+    bench.run(4);
+    uint64_t answer = fetch(bench);
+    bench.run(2);
+    set_line(bench, 0, false);
+    bench.tick();
+    if (!bench.expect(kOffCount, 1, "COUNT, next rise after an enable while high")) return false;
+    if (!bench.expect(kOffLast, uint32_t(answer - rise), "LAST, next rise after an enable while high")) return false;
+    if (!bench.expect(kOffServiceLast, 3, "SERVICE_LAST, next rise after an enable while high")) return false;
+    // Enabled while low: measured from the rise.
+    bench.write(kOffLineEn, 0);
+    bench.write(kOffLineEn, 1);
+    set_line(bench, 0, true);
+    rise = bench.cycle;
+    bench.run(3);
+    answer = fetch(bench);
+    if (!bench.expect(kOffCount, 2, "COUNT after an enable while low")) return false;
+    if (!bench.expect(kOffLast, uint32_t(answer - rise), "LAST after an enable while low")) return false;
+    set_line(bench, 0, false);
+    bench.tick();
+    const uint32_t service_last = bench.read(kOffServiceLast);
+    // A fetch in the access phase of a write disabling the line still answers it.
+    set_line(bench, 0, true);
+    rise = bench.cycle;
+    bench.run(2);
+    answer = write_with_fetch(bench, kOffLineEn, 0);
+    if (!bench.expect(kOffCount, 3, "COUNT, fetch in the access phase of a disable")) return false;
+    if (!bench.expect(kOffLast, uint32_t(answer - rise), "LAST, fetch in the access phase of a disable")) return false;
+    bench.run(2);
+    set_line(bench, 0, false);
+    bench.tick();
+    if (!bench.expect(kOffServiceLast, service_last, "SERVICE_LAST after a disable in SERVE")) return false;
+    // A rise in the access phase of a write enabling the line is not seen (the latency alarms
+    // of the measurements above cleared first, so STATUS shows the pending bit alone).
+    bench.write(kOffStatus, 7);
+    bench.in.psel = true;
+    bench.in.penable = false;
+    bench.in.pwrite = true;
+    bench.in.paddr = kOffLineEn;
+    bench.in.pwdata = 1;
+    bench.tick();
+    bench.in.penable = true;
+    set_line(bench, 0, true);
+    bench.tick();
+    bench.in.psel = false;
+    bench.in.penable = false;
+    bench.in.pwrite = false;
+    bench.run(3);
+    if (!bench.expect(kOffStatus, 0, "STATUS, rise in the access phase of an enable")) return false;
+    fetch(bench);
+    bench.tick();
+    if (!bench.expect(kOffCount, 3, "COUNT, rise in the access phase of an enable")) return false;
+    set_line(bench, 0, false);
+    bench.tick();
+    // Bits of lines IRQ_W .. 7 read zero.
+    bench.write(kOffLineEn, 0xFFFFFFFFu);
+    if (!bench.expect(kOffLineEn, mask, "LINE_EN after an all-ones write")) return false;
+    bench.write(kOffLineEn, 0xFFFFFF00u);
+    if (!bench.expect(kOffLineEn, 0, "LINE_EN after a write of the upper bits")) return false;
+    bench.write(kOffLineEn, mask);
+    return !bench.failed();
+}
+
+// A line disabled in WAIT, SERVE and OVERDUE, and in the cycle it would become unanswered.
+bool test_line_disable_mid(Bench& bench) {
+    const uint32_t limit = 10;
+    const uint32_t threshold = 2;
+    const uint32_t mask = bench.params.line_mask();
+    const int other = bench.params.irq_w >= 2 ? 1 : -1;
+    start(bench, limit, threshold, 8, true);
+    // Disabled in WAIT: pending in the first cycle the bit is 0, not from the next.
+    set_line(bench, 0, true);
+    bench.run(3);
+    bench.write(kOffLineEn, mask & ~1u);
+    if (!bench.expect(kOffStatus, 1u << kStatusPendingLsb, "STATUS in the first disabled cycle (pending)")) return false;
+    if (!bench.expect(kOffStatus, 0, "STATUS after a disable in WAIT")) return false;
+    Snapshot shot = snapshot(bench);
+    uint32_t other_count = 0;
+    if (other > 0) set_line(bench, other, true);
+    const uint64_t other_rise = bench.cycle;
+    bench.run(2);
+    const uint64_t other_answer = fetch(bench);
+    bench.run(limit + 2);
+    set_line(bench, 0, false);
+    bench.tick();
+    if (other > 0) {
+        // The other line is measured meanwhile, as usual.
+        other_count = 1;
+        if (!bench.expect(off_line_count(other), 1, "LINE_COUNT of the enabled line")) return false;
+        if (!bench.expect(off_line_max(other), uint32_t(other_answer - other_rise), "LINE_MAX of the enabled line"))
+            return false;
+        set_line(bench, other, false);
+        const uint64_t other_fall = bench.cycle;
+        bench.tick();
+        shot.values[0] += 1;   // COUNT
+        shot.values[3] = std::min<uint32_t>(uint32_t(other_fall - other_answer), bench.params.cnt_max());   // SERVICE_LAST
+        shot.values[4] = std::max(shot.values[4], shot.values[3]);
+        shot.values[5] += uint32_t(other_answer - other_rise);   // SUM
+    }
+    if (bench.last_out.alarm_irq) return bench.fail("alarm_irq from a line disabled in WAIT");
+    if (!same_as(bench, shot, "statistics after a disable in WAIT")) return false;
+    if (!bench.expect(off_line_count(0), 0, "LINE_COUNT[0] after a disable in WAIT")) return false;
+    if (!bench.expect(kOffStatus, 0, "STATUS after a disable in WAIT")) return false;
+    // Re-enabled: measured again.
+    bench.write(kOffLineEn, mask);
+    set_line(bench, 0, true);
+    uint64_t rise = bench.cycle;
+    bench.run(threshold);
+    uint64_t answer = fetch(bench);
+    bench.run(4);
+    if (!bench.expect(kOffCount, 1 + other_count, "COUNT after re-enable")) return false;
+    if (!bench.expect(off_line_max(0), uint32_t(answer - rise), "LINE_MAX[0] after re-enable")) return false;
+    // Disabled in SERVE: the service time is dropped.
+    shot = snapshot(bench);
+    bench.write(kOffLineEn, mask & ~1u);
+    bench.run(3);
+    set_line(bench, 0, false);
+    bench.tick();
+    // Enabled again while low, rise and fall nothing from the old measurement.
+    if (!same_as(bench, shot, "statistics after a disable in SERVE")) return false;
+    bench.write(kOffLineEn, mask);
+    // Disabled in OVERDUE: the fall counts nothing, as it would not anyway; no further event.
+    set_line(bench, 0, true);
+    bench.run(limit + 2);
+    if (!bench.expect(kOffUnanswered, 1, "UNANSWERED before a disable in OVERDUE")) return false;
+    bench.write(kOffStatus, 7);
+    bench.write(kOffLineAlarm, 0xFFFF);
+    shot = snapshot(bench);
+    bench.write(kOffLineEn, mask & ~1u);
+    fetch(bench);
+    bench.run(2);
+    bench.write(kOffLineEn, mask);   // enabled while high: not measured
+    bench.run(limit + 2);
+    fetch(bench);
+    set_line(bench, 0, false);
+    bench.run(2);
+    if (!same_as(bench, shot, "statistics after a disable in OVERDUE")) return false;
+    if (!bench.expect(kOffStatus, 0, "STATUS after a disable in OVERDUE")) return false;
+    // Disabled in the cycle the line would become unanswered (r + LIMIT): nothing raised.
+    bench.write(kOffStatus, 7);
+    bench.run(2);
+    if (bench.last_out.alarm_irq) return bench.fail("alarm_irq still high after STATUS clear");
+    shot = snapshot(bench);
+    set_line(bench, 0, true);
+    rise = bench.cycle;
+    bench.run(limit - 2);   // cycles r .. r + LIMIT - 3
+    bench.write(kOffLineEn, mask & ~1u);   // access phase r + LIMIT - 1: bit 0 from r + LIMIT
+    if (bench.cycle != rise + limit) return bench.fail("test set-up: disable not at the limit cycle");
+    bench.run(4);
+    if (bench.last_out.alarm_irq) return bench.fail("alarm_irq from a line disabled at its limit");
+    if (!same_as(bench, shot, "statistics after a disable at the limit")) return false;
+    if (!bench.expect(kOffStatus, 0, "STATUS after a disable at the limit")) return false;
+    set_line(bench, 0, false);
+    bench.write(kOffLineEn, mask);
+    // Control: the same timing without the disable is unanswered.
+    set_line(bench, 0, true);
+    bench.run(limit + 2);
+    if (!bench.expect(kOffUnanswered, 2, "UNANSWERED without a disable")) return false;
+    if (!bench.expect(kOffLineAlarm, 1u << kLineAlarmUnansweredLsb, "LINE_ALARM without a disable")) return false;
+    set_line(bench, 0, false);
+    bench.tick();
+    return !bench.failed();
+}
+
+// Per-line thresholds: each line's alarm exactly above its own LINE_THRESHOLD; THRESHOLD writes
+// copied to every line; LINE_ALARM per line and kind, write-one-to-clear, set wins.
+bool test_line_threshold(Bench& bench) {
+    const KiParams& params = bench.params;
+    const uint32_t cnt_max = params.cnt_max();
+    const uint32_t mask = params.line_mask();
+    const uint64_t stamp_zero = start(bench, cnt_max, cnt_max, 8, true);
+    for (int line = 0; line < kLines; ++line) bench.write(off_line_threshold(line), 3 + line);
+    for (int line = 0; line < kLines; ++line) {
+        if (!bench.expect(off_line_threshold(line), line < params.irq_w ? 3u + line : 0u, "LINE_THRESHOLD")) return false;
+    }
+    if (!bench.expect(kOffThreshold, cnt_max, "THRESHOLD keeps its own value")) return false;
+    uint32_t line_alarm = 0;
+    uint64_t first_alarm = 0;
+    for (int line = 0; line < params.irq_w; ++line) {
+        const uint32_t threshold = 3 + line;
+        interrupt(bench, line, threshold, 2);
+        bench.tick();
+        if (!bench.expect(kOffLineAlarm, line_alarm, "LINE_ALARM after a latency at the threshold")) return false;
+        if (line == 0 && !bench.expect(kOffStatus, 0, "STATUS after a latency at the threshold")) return false;
+        set_line(bench, line, true);
+        bench.run(threshold + 1);
+        const uint64_t alarm_cycle = fetch(bench);
+        if (line == 0) first_alarm = alarm_cycle;
+        set_line(bench, line, false);
+        bench.tick();
+        line_alarm |= 1u << line;
+        if (!bench.expect(kOffLineAlarm, line_alarm, "LINE_ALARM after a latency above the threshold")) return false;
+        if (!bench.expect(kOffStatus, kStatusLatency | kStatusRecord, "STATUS after a latency above")) return false;
+    }
+    if (!bench.expect(kOffFirstInfo, 0, "FIRST_INFO: line 0, latency kind")) return false;
+    if (!bench.expect(kOffFirstLatency, 4, "FIRST_LATENCY of line 0")) return false;
+    if (!bench.expect(kOffFirstStamp, uint32_t(first_alarm - stamp_zero), "FIRST_STAMP of line 0")) return false;
+    if (!bench.last_out.alarm_irq) return bench.fail("alarm_irq low after latency alarms");
+    // Each LINE_ALARM bit clears on its own; STATUS is not touched, and the reverse.
+    bench.write(kOffLineAlarm, 1);
+    line_alarm &= ~1u;
+    if (!bench.expect(kOffLineAlarm, line_alarm, "LINE_ALARM after clearing bit 0")) return false;
+    if (!bench.expect(kOffStatus, kStatusLatency | kStatusRecord, "STATUS after a LINE_ALARM clear")) return false;
+    bench.write(kOffStatus, 7);
+    if (!bench.expect(kOffStatus, 0, "STATUS cleared")) return false;
+    if (!bench.expect(kOffLineAlarm, line_alarm, "LINE_ALARM after a STATUS clear")) return false;
+    bench.write(kOffLineAlarm, 0xFFFFFFFFu);
+    if (!bench.expect(kOffLineAlarm, 0, "LINE_ALARM all cleared")) return false;
+    // Unanswered kind at bit 8 + i, the record with its line and kind.
+    const int high_line = params.irq_w - 1;
+    bench.write(kOffLimit, 5);
+    set_line(bench, high_line, true);
+    bench.run(7);
+    set_line(bench, high_line, false);
+    bench.tick();
+    if (!bench.expect(kOffLineAlarm, 1u << (kLineAlarmUnansweredLsb + high_line), "LINE_ALARM unanswered bit"))
+        return false;
+    if (!bench.expect(kOffStatus, kStatusUnanswered | kStatusRecord, "STATUS unanswered")) return false;
+    if (!bench.expect(kOffFirstInfo, uint32_t(high_line) | (1u << kFirstKindBit), "FIRST_INFO: line and kind"))
+        return false;
+    if (!bench.expect(kOffFirstLatency, 5, "FIRST_LATENCY: the wait at the limit")) return false;
+    bench.write(kOffLineAlarm, 0xFFFF);
+    bench.write(kOffStatus, 7);
+    bench.write(kOffLimit, cnt_max);
+    // A THRESHOLD write sets every line's; a later LINE_THRESHOLD write one line's.
+    bench.write(kOffThreshold, 4);
+    for (int line = 0; line < kLines; ++line) {
+        if (!bench.expect(off_line_threshold(line), line < params.irq_w ? 4u : 0u, "LINE_THRESHOLD after THRESHOLD"))
+            return false;
+    }
+    bench.write(off_line_threshold(0), 7);
+    if (!bench.expect(kOffThreshold, 4, "THRESHOLD after a LINE_THRESHOLD write")) return false;
+    interrupt(bench, 0, 6, 1);
+    bench.tick();
+    if (!bench.expect(kOffLineAlarm, 0, "LINE_ALARM, line 0 below its own threshold")) return false;
+    if (params.irq_w >= 2) {
+        interrupt(bench, 1, 6, 1);
+        bench.tick();
+        if (!bench.expect(kOffLineAlarm, 2, "LINE_ALARM, line 1 above the copied threshold")) return false;
+        bench.write(kOffLineAlarm, 2);
+    }
+    // Set wins: a LINE_ALARM bit written one in the cycle its event recurs stays set.
+    set_line(bench, 0, true);
+    bench.run(7);
+    write_with_fetch(bench, kOffLineAlarm, 0xFFFF);
+    bench.tick();
+    if (!bench.expect(kOffLineAlarm, 1, "LINE_ALARM, clear in the cycle of the event")) return false;
+    set_line(bench, 0, false);
+    bench.tick();
+    // The compare uses LINE_THRESHOLD as registered in the fetch cycle: a write of it in that
+    // access phase does not apply to that fetch.
+    bench.write(kOffLineAlarm, 0xFFFF);
+    set_line(bench, 0, true);
+    bench.run(5);
+    write_with_fetch(bench, off_line_threshold(0), 1);
+    bench.tick();
+    if (!bench.expect(kOffLineAlarm, 0, "LINE_ALARM, threshold lowered in the fetch cycle")) return false;
+    set_line(bench, 0, false);
+    bench.tick();
     return !bench.failed();
 }
 
@@ -976,6 +1346,9 @@ std::vector<TestCase> test_cases() {
         {"irq_stats_read_timing", test_stats_read_timing, true},
         {"irq_alarm_mixed_kinds", test_alarm_mixed_kinds, params.irq_w >= 2},
         {"irq_apb_sequences", test_apb_sequences, true},
+        {"irq_line_enable", test_line_enable, true},
+        {"irq_line_disable_mid", test_line_disable_mid, true},
+        {"irq_line_threshold", test_line_threshold, true},
         {"irq_random_1", [](Bench& bench) { return test_random(bench, 1, 300000); }, true},
         {"irq_random_2", [](Bench& bench) { return test_random(bench, 2, 300000); }, true},
         {"irq_gcd_zero_wait",
@@ -983,6 +1356,8 @@ std::vector<TestCase> test_cases() {
              SystemConfig config;
              config.seed = 3;
              config.threshold = 4;   // zero-wait latencies are short: some above, some below
+             config.line_thresholds = true;
+             config.toggle_line = true;
              return run_system(bench, config);
          },
          plasma_vector},
@@ -991,6 +1366,8 @@ std::vector<TestCase> test_cases() {
              SystemConfig config;
              config.seed = 4;
              config.wait_hi = 3;
+             config.line_thresholds = true;
+             config.toggle_line = true;
              return run_system(bench, config);
          },
          plasma_vector},

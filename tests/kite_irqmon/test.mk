@@ -1,6 +1,7 @@
 # kite_irqmon block tests: the design with its bound checkers against the reference model,
-# in three builds: the defaults, eight lines with wide counters, and a small build whose
-# 4-bit counters saturate (the model and harness get the same parameter values).
+# in four builds: the defaults, eight lines (the largest) with wide counters, a small build
+# whose 4-bit counters saturate, and one line (the smallest); the model and harness get the
+# same parameter values.
 KI_RTL_LIST := rtl/kite_irqmon/kite_irqmon.f
 KI_SVA_LIST := rtl/kite_irqmon/sva/kite_irqmon_sva.f
 KI_RTL := $(shell cat $(KI_RTL_LIST) 2>/dev/null)
@@ -19,7 +20,7 @@ KI_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+7
 # line in the known-issues list. They run and report, and do not fail test-kite_irqmon.
 KI_KNOWN_ISSUES :=
 
-KI_BUILDS := default full small
+KI_BUILDS := default full small one
 # Parameter range checks: each illegal setting (overrides joined by commas) must stop
 # elaboration naming its missing module; each legal bound must elaborate.
 KI_BAD_PARAMS := IRQ_W=0/IRQ_W IRQ_W=9/IRQ_W CNT_W=3/CNT_W CNT_W=25/CNT_W ADDR_W=3/ADDR_W ADDR_W=31/ADDR_W \
@@ -28,6 +29,7 @@ KI_GOOD_PARAMS := IRQ_W=1 IRQ_W=8 CNT_W=4 CNT_W=24 ADDR_W=4,VECTOR_ADDR=15
 KI_PARAMS_default :=
 KI_PARAMS_full := IRQ_W=8 CNT_W=20
 KI_PARAMS_small := IRQ_W=3 CNT_W=4 ADDR_W=12 VECTOR_ADDR=5
+KI_PARAMS_one := IRQ_W=1
 
 define KI_BUILD_RULE
 $(BUILD)/kite_irqmon/$(1)/Vkite_irqmon: $(KI_RTL_LIST) $(KI_SVA_LIST) $(KI_RTL) $(KI_SVA) rtl/kite_irqmon/ki_defs.vh \
@@ -65,6 +67,7 @@ test-kite_irqmon: $(KI_BINS) $(KI_CASES)
 	$(call KI_RUN,$(BUILD)/kite_irqmon/default/Vkite_irqmon,$(KI_KNOWN_ISSUES))
 	$(call KI_RUN,$(BUILD)/kite_irqmon/full/Vkite_irqmon,$(KI_KNOWN_ISSUES))
 	$(call KI_RUN,$(BUILD)/kite_irqmon/small/Vkite_irqmon,$(KI_KNOWN_ISSUES))
+	$(call KI_RUN,$(BUILD)/kite_irqmon/one/Vkite_irqmon,$(KI_KNOWN_ISSUES))
 	@$(MAKE) --no-print-directory test-kite_irqmon-known
 
 test-kite_irqmon-model: $(BUILD)/kite_irqmon/model/Vkite_irqmon
