@@ -277,6 +277,7 @@ public:
     uint64_t cmp_faults_seen = 0; // of those, cycles where STATUS.CMP_FAULT was set after
     uint64_t pair_equal = 0;
     uint64_t injected = 0;
+    uint64_t event_faults = 0;    // compared cycles with the two units' real fields made to differ
     double real_rate = 0.05;      // chance of a real difference in a compared cycle
     double fault_rate = 0.01;     // chance of a corrupt result bit in one unit
 
@@ -324,6 +325,18 @@ public:
         in.res_b_fields_n = ~res_b_fields_ & 0x1F;
         in.res_b_any_n = !res_b_any_;
         in.res_b_real_n = ~res_b_real_ & 0x1F;
+        // A faulty unit's event path: one bit of one unit's real fields wrong in a compared
+        // cycle, so that STATUS, COUNT and the record (unit A's events) and the pair (unit B's)
+        // take their own. Only while an error is recorded and not being cleared: the bound
+        // checker of kl_regs holds the pair to STATUS.ERROR in every cycle, which a split of
+        // the event paths would break for a cycle (a healthy block never splits them).
+        const bool status_write = in.psel && in.penable && in.pwrite && (in.paddr & 0xFFC) == kl::kRegStatus;
+        if (compare_on && top_->lockstep_error && !status_write && chance(fault_rate * 4)) {
+            uint32_t& target = (u32() & 1) ? in.real_b : in.real_a;
+            target ^= 1u << (u32() % 5);
+            target &= gate;
+            ++event_faults;
+        }
         // A faulty unit: one result bit of one unit wrong for a cycle.
         if (!in.rst && chance(fault_rate)) {
             const int which = int(u32() % 11);
@@ -550,6 +563,8 @@ int main(int argc, char** argv) {
     figure("cycles with disagreeing unit results", double(bench.disagreements), bench.disagreements > 100,
            &failures);
     figure("cycles with the pair equal", double(bench.pair_equal), bench.pair_equal > 100, &failures);
+    figure("compared cycles with differing real fields of the units", double(bench.event_faults),
+           bench.event_faults > 100, &failures);
     figure("resets in operation", double(resets), resets > 10, &failures);
     const bool pass = bench.errors == 0 && failures == 0;
     std::printf("%s kl_regs unit DELAY %d ADDR_W %d AUX_W %d COUNT_W %d\n", pass ? "PASS" : "FAIL", kDelay, kAddrW,
