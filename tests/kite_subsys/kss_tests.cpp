@@ -1108,7 +1108,7 @@ bool random_mixed() {
         std::printf("random_mixed: FAIL, no seeds\n");
         return false;
     }
-    uint64_t compared = 0, requests = 0, resets = 0, host_reads = 0, ram_accesses = 0;
+    uint64_t compared = 0, requests = 0, resets = 0, host_reads = 0, ram_accesses = 0, host_checked = 0;
     for (uint64_t seed : seeds) {
         Bench bench("random_mixed seed " + std::to_string(seed), 100 + seed);
         const uint32_t words = bench.ram.words();
@@ -1147,15 +1147,34 @@ bool random_mixed() {
             }
         };
         const uint64_t end = bench.cycle + 40000;
+        const size_t answers_before = bench.dbg_answers.size();
+        std::vector<std::pair<int, uint32_t>> launched;   // scan, word address it launched
         while (bench.cycle < end && !bench.failed()) {
             if (bench.host.queue.empty()) {
                 const uint32_t offset = rng.chance(0.5) ? rng.range(0, tb::kRegLastMapped) : tb::kRegTraceBase + rng.range(0, 31);
-                loader.access(jtag::kOpRead, rng.chance(0.8) ? (kGuardRegWindow | offset) : rng.range(words / 8 * 7, words - 1), 0);
+                const uint32_t addr = rng.chance(0.8) ? (kGuardRegWindow | offset) : rng.range(words / 8 * 7, words - 1);
+                launched.emplace_back(loader.access(jtag::kOpRead, addr, 0), addr);
                 ++host_reads;
             }
             if (!bench.step()) break;
         }
+        if (!bench.failed()) bench.run_host();
         if (bench.failed()) return false;
+        // Each DONE capture answers the previous launch: its address, and its data and code in
+        // the order of the guard's answers (an answer lost in a reset is skipped over).
+        size_t next_answer = answers_before;
+        for (size_t i = 1; i < launched.size(); ++i) {
+            const jtag::Captured cap = jtag::decode_access(bench.host.result(launched[i].first));
+            if (cap.state != jtag::kAccDone) continue;
+            if (cap.addr != launched[i - 1].second) return bench.fail("host capture names another access's address");
+            while (next_answer < bench.dbg_answers.size() &&
+                   (bench.dbg_answers[next_answer].rdata != cap.data || bench.dbg_answers[next_answer].rresp != cap.resp)) {
+                ++next_answer;
+            }
+            if (next_answer == bench.dbg_answers.size()) return bench.fail("host capture matches no answer of the guard");
+            ++next_answer;
+            ++host_checked;
+        }
         compared += bench.figures.compared_cycles;
         ram_accesses += bench.figures.ram_core_accesses;
         requests += dynamic_cast<RandomSysCore*>(bench.primary.driver.get())->requests;
@@ -1164,6 +1183,8 @@ bool random_mixed() {
                 (unsigned long long)compared, (unsigned long long)requests, (unsigned long long)resets,
                 (unsigned long long)host_reads);
     figure("random traffic cycles compared with the composed model", double(compared), "all seeds", true);
+    figure("host reads answered DONE, matched to the guard's answers in order", double(host_checked), "> half",
+           host_checked > host_reads / 2);
     figure("RAM accesses through the subsystem: cycles added against guard above kite_scrub", 0, "0",
            ram_accesses > 0);
     std::printf("  %llu granted core RAM accesses compared in their cycle\n", (unsigned long long)ram_accesses);
