@@ -78,6 +78,10 @@ Release 1.0 tests
    * - ``busy_timing_r4``, ``_rand``
      - ``busy`` rises at the edge that raises ``m_dbg_req``, is high with it and after every
        ``rst`` edge, and returns low
+   * - ``stream_no_template_r4``, ``_rand``
+     - a STREAM Update with no template since the TAP reset (after the first TRST*, after
+       TRST* and after Test-Logic-Reset that follow an ACCESS write) launches nothing and
+       sets no flag
    * - ``jtag_param_kite_jtag_SYS_STATUS_W_out_of_range``
      - ``SYS_STATUS_W`` 0 and 9 stop elaboration with the rule's name
    * - ``guard_gcd_core_reset``

@@ -1922,6 +1922,62 @@ bool test_busy_timing(const std::string& variant) {
     return true;
 }
 
+// A STREAM Update with no template since the TAP reset launches nothing and sets no flag:
+// straight after TRST*, after TRST* that follows an ACCESS write, and after
+// Test-Logic-Reset that follows one.
+bool test_stream_no_template(const std::string& variant) {
+    World world("stream_no_template_" + variant, 103, clocking_for(variant, 103));
+    if (!world.start()) return false;
+    Bench& bench = world.bench;
+    Host& host = world.host();
+    const uint32_t a = win_addr(kWinRam, 0x40), b = win_addr(kWinRam, 0x50);
+    std::vector<int> streams, statuses;
+    host.ir_scan(kInsnStream);
+    streams.push_back(world.stream(0x11111111, 20));
+    host.ir_scan(kInsnStatus);
+    statuses.push_back(world.status(0));
+    host.ir_scan(kInsnAccess);
+    world.access(kOpWrite, 0xF, a, 0x22222222, world.settle(3));
+    if (!world.run()) return false;
+    bench.set_trst_n(false);
+    if (!bench.run_clk(6)) return false;
+    bench.set_trst_n(true);
+    host.state = kTestLogicReset;
+    host.reset_tap(5);
+    host.ir_scan(kInsnStream);
+    streams.push_back(world.stream(0x33333333, 20));
+    host.ir_scan(kInsnStatus);
+    statuses.push_back(world.status(0));
+    host.ir_scan(kInsnAccess);
+    world.access(kOpWrite, 0xF, b, 0x44444444, world.settle(3));
+    host.reset_tap(5);
+    host.ir_scan(kInsnStream);
+    streams.push_back(world.stream(0x55555555, 20));
+    host.ir_scan(kInsnStatus);
+    statuses.push_back(world.status(0));
+    host.ir_scan(kInsnAccess);
+    const int poll = world.access(kOpNone, 0, 0, 0);
+    if (!world.run()) return false;
+    for (size_t i = 0; i < streams.size(); ++i) {
+        if (!check_capture(bench, world.str(streams[i]), kAccNone, 0, 0, "STREAM capture after the reset " +
+                                                                             std::to_string(i))) {
+            return false;
+        }
+        const StatusBits stat = world.stat(statuses[i]);
+        if (!expect(bench, !stat.overrun && !stat.busy && stat.count == 0 && !stat.error,
+                    "STATUS after a STREAM Update with no template, case " + std::to_string(i))) {
+            return false;
+        }
+    }
+    if (!check_capture(bench, world.acc(poll), kAccNone, 0, 0, "previous access after the last STREAM")) {
+        return false;
+    }
+    const auto& log = world.port.log;
+    return expect(bench, log.size() == 2 && log[0].addr == (a & addr_mask()) && log[1].addr == (b & addr_mask()),
+                  "a STREAM Update with no template reached the port (" + std::to_string(log.size()) +
+                      " accesses)");
+}
+
 const std::vector<std::string> kVariants = {"r4", "r5", "r8", "rand"};
 
 struct Registrations {
@@ -1994,6 +2050,7 @@ struct Registrations {
             };
             registry()["sys_status_" + variant] = [variant] { return test_sys_status(variant); };
             registry()["busy_timing_" + variant] = [variant] { return test_busy_timing(variant); };
+            registry()["stream_no_template_" + variant] = [variant] { return test_stream_no_template(variant); };
         }
         registry()["sysctl_rst_sweep"] = test_sysctl_rst_sweep;
         registry()["sysctl_into_rst"] = test_sysctl_into_rst;
