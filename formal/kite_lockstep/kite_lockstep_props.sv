@@ -185,8 +185,10 @@ module kite_lockstep_props #(
     end
     if (prev_valid_reg) begin
       // Two-rail pair: (0, 1) after an edge with rst high, the true rail inverting otherwise.
-      if (prev_rst_reg) f_pair_reset : assert (!lockstep_error_p && lockstep_error_n);
-      else f_pair_toggle : assert (lockstep_error_p == !prev_p_reg);
+      if (prev_rst_reg)
+        f_pair_reset :
+        assert (!lockstep_error_p && lockstep_error_n);
+        else f_pair_toggle : assert (lockstep_error_p == !prev_p_reg);
       // A disagreement raises the comparator fault and, unless injected with INJ_ERR clear, the
       // error.
       if (prev_disagree_reg && status_read) f_cmp_fault : assert (s_apb_prdata[3]);
@@ -195,7 +197,8 @@ module kite_lockstep_props #(
         // Equal outputs, no alarm, and the units agree.
         if (prev_equal_reg) f_equal_quiet : assert (!mismatch && mismatch_fields == 5'd0 && agree);
         // A difference is flagged with exactly its fields.
-        if (prev_differs_reg) f_diff_flagged : assert (mismatch && mismatch_fields == prev_real_reg);
+        if (prev_differs_reg)
+          f_diff_flagged : assert (mismatch && mismatch_fields == prev_real_reg);
       end
     end
     // The units agree unless the cycle before applied a self-test of one unit only.
@@ -214,7 +217,8 @@ module kite_lockstep_props #(
       c_f_cmp_fault_quiet : cover (prev_disagree_reg && prev_fault_quiet_reg && !lockstep_error);
       c_f_cmp_fault_error : cover (prev_disagree_reg && status_read && lockstep_error);
       c_f_pair_equal : cover (lockstep_error_p == lockstep_error_n);
-      c_f_pair_cleared : cover (prev_error_reg && !prev_rst_reg && lockstep_error_p != lockstep_error_n);
+      c_f_pair_cleared :
+      cover (prev_error_reg && !prev_rst_reg && lockstep_error_p != lockstep_error_n);
     end
   end
 
