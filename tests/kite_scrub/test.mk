@@ -168,3 +168,9 @@ test-kite_scrub-model: $(KS_DIR)/model/tb_model
 # Sign-off: the builds whose runs count for coverage-<block>, and the known-issue runs left out.
 kite_scrub_COV_BINS = $(KS_BINS)
 kite_scrub_COV_KNOWN = $(KS_KNOWN_ISSUES)
+
+# Sign-off: the builds whose runs count for coverage-kite_scrub, and the known-issue runs left out.
+# The test with the guard is built without coverage: Verilator 5.052 stops with an internal
+# error (V3Localize) on the guard's checker kg_programmed_sva.sv under --coverage-expr.
+kite_scrub_COV_BINS = $(filter-out $(KS_DIR)/guard/Vks_guard_top,$(KS_BINS))
+kite_scrub_COV_KNOWN = $(KS_KNOWN_ISSUES)
