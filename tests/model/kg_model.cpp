@@ -165,7 +165,9 @@ struct Comb {
     bool dbg_done = false;
     bool rec_valid = false;
     Record rec;
-    // kg_watch
+    // kg_watch: the compare on this cycle's record, and the registered hit of the
+    // previous cycle's record that this cycle reports
+    uint8_t watch_compare = 0;
     uint8_t watch_hit = 0;
     // kg_dbg_port
     bool accept = false;
@@ -202,7 +204,7 @@ public:
 private:
     Classify classify(uint32_t addr, uint8_t we, bool armed) const;
     uint8_t watch(const Record& rec) const;
-    bool filter_passes(uint32_t trace_cfg, const Record& rec, bool watch_hit) const;
+    bool filter_passes(uint32_t trace_cfg, const Record& rec) const;
     uint32_t reg_read(uint8_t offset, bool& decode_err) const;
     void reg_write(uint8_t offset, uint32_t wdata);
     uint32_t trace_read(uint32_t index, uint32_t word) const;
@@ -270,6 +272,11 @@ private:
     std::array<Window, kWindows> win_reg_{};
     std::array<Watchpoint, kWatchpoints> watch_reg_{};
     uint8_t watch_status_reg_ = 0;
+    // kg_watch: registered hit flags and the hit record's owner, address and enables
+    uint8_t watch_hit_reg_ = 0;
+    bool watch_owner_dbg_reg_ = false;
+    uint32_t watch_addr_reg_ = 0;
+    uint8_t watch_we_reg_ = 0;
 
     // kg_counters
     std::array<uint32_t, kCounters> counter_reg_{};
@@ -351,12 +358,13 @@ uint8_t KgModelImpl::watch(const Record& rec) const {
     return hits;
 }
 
-// Trace capture filter, with TRACE_CFG as registered in the record's cycle.
-bool KgModelImpl::filter_passes(uint32_t trace_cfg, const Record& rec, bool watch_hit) const {
+// Trace capture filter, with TRACE_CFG as registered in the record's cycle. The faults
+// mode takes the code field alone: a watch hit is known only in the next cycle.
+bool KgModelImpl::filter_passes(uint32_t trace_cfg, const Record& rec) const {
     switch (trace_cfg & 0x3u) {
         case kFilterAll: return true;
         case kFilterWrites: return rec.we != 0;
-        case kFilterFaults: return rec.code != kFaultNone || watch_hit;
+        case kFilterFaults: return rec.code != kFaultNone;
         case kFilterOwner: return rec.owner_dbg == (((trace_cfg >> 2) & 1u) != 0);
         default: return true;
     }
@@ -554,13 +562,18 @@ Comb KgModelImpl::comb(const KgInputs& raw) const {
     c.fev_a.addr = rec.addr;
     c.fev_a.we = rec.we;
 
-    // Watchpoints on the same record: one WATCH event for one or two hits.
-    c.watch_hit = c.rec_valid ? watch(rec) : 0;
-    c.fev_w.valid = c.watch_hit != 0;
-    c.fev_w.code = kFaultWatch;
-    c.fev_w.owner_dbg = rec.owner_dbg;
-    c.fev_w.addr = rec.addr;
-    c.fev_w.we = rec.we;
+    // Watchpoints: this cycle's record is compared with the watch registers of this
+    // cycle and the result registered; the WATCH event of this cycle is the registered
+    // hit on the previous cycle's record, one event for one or two hits.
+    c.watch_compare = c.rec_valid ? watch(rec) : 0;
+    c.watch_hit = watch_hit_reg_;
+    c.fev_w.valid = watch_hit_reg_ != 0;
+    if (c.fev_w.valid) {
+        c.fev_w.code = kFaultWatch;
+        c.fev_w.owner_dbg = watch_owner_dbg_reg_;
+        c.fev_w.addr = watch_addr_reg_;
+        c.fev_w.we = watch_we_reg_;
+    }
 
     // Bring-up port: accept and the request decision of the accept cycle. The grant is
     // low while rst is high, so a host never sees a request taken at a reset edge.
@@ -658,6 +671,7 @@ void KgModelImpl::reset() {
     win_reg_.fill(Window());
     watch_reg_.fill(Watchpoint());
     watch_status_reg_ = 0;
+    watch_hit_reg_ = 0;
     counter_reg_.fill(0);
     trace_ptr_reg_ = 0;
     trace_count_reg_ = 0;
@@ -722,14 +736,15 @@ void KgModelImpl::step(const KgInputs& raw) {
     resp_rdata_reg_ = c.resp_rdata_next;
     resp_code_reg_ = c.resp_code_next;
 
-    // Registers and fault logger: this cycle's writes act first, then fev_a, fev_w, fev_b.
+    // Registers and fault logger: this cycle's writes act first, then, in record order,
+    // fev_w (the previous cycle's record), fev_a, fev_b.
     // Reporting and the trace trigger use the mask as registered in this cycle.
     const bool write_mapped = c.reg_write && !c.reg_decode_err;
     if (write_mapped) reg_write(c.reg_offset, slot_wdata_reg_);
     const auto reported = [mask_this_cycle](const FaultEvent& event) {
         return event.valid && ((mask_this_cycle >> event.code) & 1u) != 0;
     };
-    for (const FaultEvent* event : {&c.fev_a, &c.fev_w, &c.fev_b}) {
+    for (const FaultEvent* event : {&c.fev_w, &c.fev_a, &c.fev_b}) {
         if (!reported(*event)) continue;
         if (!fault_reg_) {
             fault_reg_ = true;
@@ -743,7 +758,15 @@ void KgModelImpl::step(const KgInputs& raw) {
         fault_count_reg_ = std::min(fault_count_reg_ + 1, kFaultCountMax);
     }
     if (c.rec_valid) max_wait_reg_ = std::max(max_wait_reg_, c.rec.wait);
+    // WATCH_STATUS sets at the edge ending the cycle after the record, after a clear.
     watch_status_reg_ |= c.watch_hit;
+    // kg_watch: register this cycle's compare; the record fields are data.
+    watch_hit_reg_ = c.watch_compare;
+    if (c.watch_compare != 0) {
+        watch_owner_dbg_reg_ = c.rec.owner_dbg;
+        watch_addr_reg_ = c.rec.addr;
+        watch_we_reg_ = c.rec.we;
+    }
 
     // kg_counters: a clear (any write to the offset) acts first, then this cycle's event.
     const bool blocked_code = c.rec.code == kFaultProtocol || c.rec.code == kFaultIllegalBe ||
@@ -761,11 +784,12 @@ void KgModelImpl::step(const KgInputs& raw) {
         if (events[k] && count != kCounterMax) ++count;
     }
 
-    // kg_trace: a re-arm wins; an armed trace stores a passing or triggering record and
-    // takes a trigger; a post-trigger trace stores the next N passing records; freeze-now last.
-    const bool record_trigger = reported(c.fev_a) || reported(c.fev_w);
-    const bool trigger = record_trigger || reported(c.fev_b);
-    const bool passes = c.rec_valid && filter_passes(trace_cfg_this_cycle, c.rec, c.watch_hit != 0);
+    // kg_trace: a re-arm wins; an armed trace stores a passing record or one whose own code
+    // triggers, then takes a trigger (that record's fev_a, or a reported fev_w or fev_b);
+    // a post-trigger trace stores the next N passing records; freeze-now last.
+    const bool record_trigger = reported(c.fev_a);
+    const bool trigger = record_trigger || reported(c.fev_w) || reported(c.fev_b);
+    const bool passes = c.rec_valid && filter_passes(trace_cfg_this_cycle, c.rec);
     if (c.trace_rearm) {
         trace_ptr_reg_ = 0;
         trace_count_reg_ = 0;

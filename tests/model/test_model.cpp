@@ -1664,12 +1664,17 @@ void test_watchpoints() {
     CHECK(b, b.out().fault, 0);
     const int hit_cycle = b.cycle;
     core_granted(b, 0x5F, 0xC, 0xCAFE0000u);
+    // The hit is registered: no event at the record's edge, the WATCH event in the next
+    // cycle, whose cycle counter the fault record holds.
+    CHECK(b, b.out().fault, 0);
+    CHECK(b, b.out().trace_frozen, 0);
+    b.tick();
     CHECK(b, b.out().fault, 1);
     CHECK(b, b.out().fault_code, kWatch);
     CHECK(b, b.out().trace_frozen, 1);
     CHECK(b, reg_read(b, kFaultInfo), kWatch | (0xCu << 4));
     CHECK(b, reg_read(b, kFaultAddr), 0x5F);
-    CHECK(b, reg_read(b, kFaultTime), uint32_t(hit_cycle));
+    CHECK(b, reg_read(b, kFaultTime), uint32_t(hit_cycle + 1));
     CHECK(b, reg_read(b, kFaultStatus), 1u | (1u << kWatch));
     CHECK(b, reg_read(b, kTraceCtrl), (2u << 8) | 1u);
     CHECK(b, reg_read(b, trace_offset(1, 0)), entry_word0(0x5F, false, false));
@@ -1714,6 +1719,7 @@ void test_watchpoints() {
     reg_write(b, kWatch1Ctrl, 0);
     core_granted(b, b.alias_bit() | 0x5, 0x0);
     CHECK(b, b.out().fault_code, kAlias);
+    CHECK(b, reg_read(b, kFaultInfo), kAlias);
     CHECK(b, reg_read(b, kFaultStatus), 1u | (1u << kAlias) | (1u << kWatch));
     CHECK(b, reg_read(b, kFaultCount), 2);
     CHECK(b, reg_read(b, kWatchStatus), 1);
@@ -1721,6 +1727,8 @@ void test_watchpoints() {
     clear_all();
     reg_write(b, kFaultMask, 0x7E & ~(1u << kAlias));
     core_granted(b, b.alias_bit() | 0x6, 0x0);
+    CHECK(b, b.out().fault, 0);
+    b.tick();
     CHECK(b, b.out().fault_code, kWatch);
     CHECK(b, reg_read(b, kFaultCount), 1);
     // An aborted record is watched too.
@@ -1735,8 +1743,220 @@ void test_watchpoints() {
     CHECK(t, t.out().mem_req, 0);
     t.tick();
     t.core(false);
+    CHECK(t, t.out().fault, 0);
+    t.tick();
     CHECK(t, t.out().fault_code, kWatch);
     CHECK(t, reg_read(t, trace_offset(0, 0)), entry_word0(0x90, true, false));
+}
+
+// Two granted core records in consecutive cycles.
+void core_pair(Bench& b, uint32_t addr0, uint8_t we0, uint32_t addr1, uint8_t we1) {
+    b.in.mem_grant = true;
+    b.core(true, addr0, we0, 0x1000 + addr0);
+    CHECK(b, b.out().core_grant, 1);
+    b.tick();
+    b.core(true, addr1, we1, 0x1000 + addr1);
+    CHECK(b, b.out().core_grant, 1);
+    b.tick();
+    b.core(false);
+}
+
+// Watchpoint 0 on core writes of one word, WATCH reported, the trace re-armed.
+void watch_setup(Bench& b, uint32_t word, uint32_t trace_cfg = 0) {
+    reg_write(b, kWatch0Addr, word);
+    reg_write(b, kWatch0Amask, 0x3FFFFFFFu);
+    reg_write(b, kWatch0Ctrl, kWEn | kWWr | kWCore);
+    reg_write(b, kFaultMask, 0x7E);
+    reg_write(b, kTraceCfg, trace_cfg);
+    reg_write(b, kTraceCtrl, 1);
+}
+
+// Cycles 0..3: a register write accepted in cycle 1 (its slot cycle is 2, in force from
+// cycle 3) and one granted core record in cycle rec_cycle. Returns with the response taken.
+void write_around_record(Bench& b, uint8_t offset, uint32_t value, int rec_cycle, uint32_t addr,
+                         uint8_t we) {
+    b.in.mem_grant = true;
+    for (int i = 0; i < 4; ++i) {
+        b.dbg(i == 1, b.regs(offset), 0xF, value);
+        if (i == 1) CHECK(b, b.out().dbg_grant, 1);
+        b.core(i == rec_cycle, addr, we, 0x5A5A0000u);
+        if (i == rec_cycle) CHECK(b, b.out().core_grant, 1);
+        b.tick();
+    }
+    b.dbg(false);
+    b.core(false);
+    for (int i = 0; i < 3; ++i) b.tick();
+}
+
+// Watch timing of the specification (Watchpoints, Fault logger, Trace): the hit is
+// registered and its WATCH event is valid in the cycle after its record.
+void test_watch_timing() {
+    KgParams p;
+    p.trace_depth = 8;
+    {
+        Bench b("watch hit, record in the next cycle", p);
+        watch_setup(b, 0x40);
+        core_granted(b, 0x3F, 0x0);
+        const int hit_cycle = b.cycle;
+        core_pair(b, 0x40, 0xF, 0x41, 0x0);
+        CHECK(b, b.out().fault, 1);
+        CHECK(b, b.out().fault_code, kWatch);
+        CHECK(b, b.out().trace_frozen, 1);
+        core_granted(b, 0x42, 0x0);  // frozen: not stored
+        // N = 0: the hit record, then the record completed in the event's cycle.
+        CHECK(b, reg_read(b, kTraceCtrl), (3u << 8) | 1u);
+        CHECK(b, reg_read(b, trace_offset(0, 0)), entry_word0(0x3F, false, false));
+        CHECK(b, reg_read(b, trace_offset(1, 0)), entry_word0(0x40, false, false));
+        CHECK(b, reg_read(b, trace_offset(1, 2)), entry_word2(0xF, kNone, 0, uint32_t(hit_cycle)));
+        CHECK(b, reg_read(b, trace_offset(2, 0)), entry_word0(0x41, false, false));
+        CHECK(b, reg_read(b, kFaultAddr), 0x40);
+        CHECK(b, reg_read(b, kFaultInfo), kWatch | (0xFu << 4));
+        CHECK(b, reg_read(b, kFaultTime), uint32_t(hit_cycle + 1));
+        CHECK(b, reg_read(b, kFaultCount), 1);
+        CHECK(b, reg_read(b, kWatchStatus), 1);
+    }
+    {
+        // fev_w of the earlier record before fev_a of the record of the same cycle.
+        Bench b("watch hit, check code in the next cycle", p);
+        watch_setup(b, 0x40);
+        core_pair(b, 0x40, 0xF, 0x41, 0x6);
+        CHECK(b, b.out().fault_code, kWatch);
+        CHECK(b, b.out().trace_frozen, 1);
+        CHECK(b, reg_read(b, kFaultAddr), 0x40);
+        CHECK(b, reg_read(b, kFaultCount), 2);
+        CHECK(b, reg_read(b, kFaultStatus), 1u | (1u << kIllegalBe) | (1u << kWatch));
+        CHECK(b, reg_read(b, kTraceCtrl), (2u << 8) | 1u);
+        CHECK(b, reg_read(b, trace_offset(1, 0)), entry_word0(0x41, false, false));
+        CHECK(b, (reg_read(b, trace_offset(1, 2)) >> 4) & 0x7, kIllegalBe);
+    }
+    {
+        // One record with a check code and a hit: fev_a in its cycle, fev_w in the next.
+        Bench b("check code and hit on one record", p);
+        watch_setup(b, 0x40);
+        b.in.mem_grant = true;
+        b.core(true, 0x40, 0x6, 0x77);
+        b.tick();
+        b.core(true, 0x41, 0x0);
+        CHECK(b, b.out().fault_code, kIllegalBe);
+        CHECK(b, b.out().trace_frozen, 1);
+        b.tick();
+        b.core(false);
+        CHECK(b, reg_read(b, kFaultCount), 2);
+        CHECK(b, reg_read(b, kFaultStatus), 1u | (1u << kIllegalBe) | (1u << kWatch));
+        CHECK(b, reg_read(b, kFaultAddr), 0x40);
+        CHECK(b, reg_read(b, kTraceCtrl), (1u << 8) | 1u);
+        CHECK(b, reg_read(b, trace_offset(0, 0)), entry_word0(0x40, false, false));
+    }
+    {
+        // The filter drops the hit record; the trigger of the next cycle starts the
+        // post-trigger phase, and N counts the records stored after that edge.
+        Bench b("watch trigger, filtered hit record, N=1", p);
+        watch_setup(b, 0x40, 3u | 4u | (1u << 8));
+        core_pair(b, 0x40, 0xF, 0x41, 0x0);
+        CHECK(b, b.out().trace_frozen, 0);
+        CHECK(b, reg_read(b, kTraceCtrl), 2u);
+        Response r = dbg_access(b, 0x50, 0x0, 0);
+        CHECK(b, r.resp, kOkay);
+        CHECK(b, b.out().trace_frozen, 1);
+        CHECK(b, reg_read(b, kTraceCtrl), (1u << 8) | 1u);
+        CHECK(b, reg_read(b, trace_offset(0, 0)), entry_word0(0x50, false, true));
+    }
+    {
+        Bench b("watch trigger, N=2", p);
+        watch_setup(b, 0x40, 2u << 8);
+        core_pair(b, 0x40, 0xF, 0x41, 0x0);
+        CHECK(b, reg_read(b, kTraceCtrl), (2u << 8) | 2u);
+        core_pair(b, 0x42, 0x0, 0x43, 0x0);
+        CHECK(b, b.out().trace_frozen, 1);
+        core_granted(b, 0x44, 0x0);
+        CHECK(b, reg_read(b, kTraceCtrl), (4u << 8) | 1u);
+        for (int i = 0; i < 4; ++i)
+            CHECK(b, reg_read(b, trace_offset(i, 0)), entry_word0(0x40 + uint32_t(i), false, false));
+    }
+    {
+        // WATCH_STATUS sets at the edge ending the cycle after the record; a clear at that
+        // edge and the hit together leave the bit set.
+        Bench b("watch status and a clear", p);
+        watch_setup(b, 0x40);
+        reg_write(b, kFaultMask, 0x3E);
+        const uint32_t want[3] = {0, 1, 1};
+        for (int r = 0; r < 3; ++r) {
+            write_around_record(b, kWatchStatus, 1, r, 0x40, 0xF);
+            CHECK(b, reg_read(b, kWatchStatus), want[r]);
+            reg_write(b, kWatchStatus, 3);
+        }
+    }
+    {
+        // FAULT_MASK as it stands in the event's cycle decides the report.
+        Bench b("watch report and a mask write", p);
+        watch_setup(b, 0x40);
+        reg_write(b, kFaultMask, 0x3E);
+        for (int r = 1; r < 3; ++r) {
+            write_around_record(b, kFaultMask, 0x7E, r, 0x40, 0xF);
+            CHECK(b, b.out().fault, r == 2);
+            CHECK(b, reg_read(b, kFaultCount), r == 2 ? 1 : 0);
+            reg_write(b, kFaultMask, 0x3E);
+            reg_write(b, kFaultStatus, 0x7F);
+            reg_write(b, kFaultCount, 0);
+            reg_write(b, kTraceCtrl, 1);
+        }
+        // A mask write clearing WATCH in the record's slot cycle: not reported.
+        reg_write(b, kFaultMask, 0x7E);
+        write_around_record(b, kFaultMask, 0x3E, 2, 0x40, 0xF);
+        CHECK(b, b.out().fault, 0);
+        CHECK(b, reg_read(b, kWatchStatus), 1);
+    }
+    {
+        // The watch registers as they stand in the record's cycle decide the compare.
+        Bench b("watch compare and a watch register write", p);
+        watch_setup(b, 0x40);
+        reg_write(b, kWatch0Ctrl, 0);
+        write_around_record(b, kWatch0Ctrl, kWEn | kWWr | kWCore, 2, 0x40, 0xF);
+        CHECK(b, b.out().fault, 0);
+        CHECK(b, reg_read(b, kWatchStatus), 0);
+        write_around_record(b, kWatch0Ctrl, 0, 2, 0x40, 0xF);
+        CHECK(b, b.out().fault_code, kWatch);
+        CHECK(b, reg_read(b, kWatchStatus), 1);
+    }
+    {
+        // fev_w of the previous cycle's record before the fev_b of a refused request.
+        Bench b("watch hit and a refused request in one cycle", p);
+        watch_setup(b, 0x40);
+        b.in.mem_grant = true;
+        b.dbg(true, 0x60, 0x6, 0);  // illegal enables: refused, fev_b in the next cycle
+        CHECK(b, b.out().dbg_grant, 1);
+        b.core(true, 0x40, 0xF, 0x99);
+        CHECK(b, b.out().core_grant, 1);
+        b.tick();
+        b.dbg(false);
+        b.core(false);
+        b.tick();
+        CHECK(b, b.out().fault_code, kWatch);
+        for (int i = 0; i < 3; ++i) b.tick();
+        CHECK(b, reg_read(b, kFaultAddr), 0x40);
+        CHECK(b, reg_read(b, kFaultCount), 2);
+        CHECK(b, reg_read(b, kFaultStatus), 1u | (1u << kIllegalBe) | (1u << kWatch));
+    }
+    {
+        // A re-arm at the event's edge wins over the trigger; the logger still records it.
+        Bench b("watch trigger and a re-arm", p);
+        watch_setup(b, 0x40);
+        write_around_record(b, kTraceCtrl, 1, 1, 0x40, 0xF);
+        CHECK(b, b.out().fault_code, kWatch);
+        CHECK(b, b.out().trace_frozen, 0);
+        CHECK(b, reg_read(b, kTraceCtrl), 0u);
+    }
+    {
+        // A reset clears a pending hit: nothing sets WATCH_STATUS after it.
+        Bench b("reset with a pending watch hit", p);
+        watch_setup(b, 0x40);
+        core_granted(b, 0x40, 0xF);
+        b.reset();
+        b.tick();
+        b.tick();
+        CHECK(b, reg_read(b, kWatchStatus), 0);
+        CHECK(b, b.out().fault, 0);
+    }
 }
 
 // Trace capture filter, trigger and post-trigger count.
@@ -1752,7 +1972,7 @@ void test_trace_filter() {
     core_granted(b, 0x12, 0x0);
     CHECK(b, count(), 1);
     CHECK(b, reg_read(b, trace_offset(0, 0)), entry_word0(0x11, false, false));
-    // Mode 2: records with a code or a watch hit (mask not consulted).
+    // Mode 2: records with a code (mask not consulted); a watch hit does not pass.
     reg_write(b, kTraceCtrl, 1);
     reg_write(b, kFaultMask, 0x3E & ~(1u << kIllegalBe));
     reg_write(b, kTraceCfg, 2);
@@ -1761,12 +1981,22 @@ void test_trace_filter() {
     reg_write(b, kWatch0Ctrl, kWEn | kWRd | kWWr | kWCore);
     core_granted(b, 0x20, 0xF);
     core_granted(b, 0x21, 0x6);  // ILLEGAL_BE, masked: stored, no trigger
-    core_granted(b, 0x22, 0x0);  // watch hit, WATCH masked: stored
+    core_granted(b, 0x22, 0x0);  // watch hit, WATCH masked: dropped
     core_granted(b, 0x23, 0x0);
-    CHECK(b, count(), 2);
+    CHECK(b, count(), 1);
     CHECK(b, b.out().trace_frozen, 0);
     CHECK(b, reg_read(b, trace_offset(0, 0)), entry_word0(0x21, false, false));
-    CHECK(b, reg_read(b, trace_offset(1, 0)), entry_word0(0x22, false, false));
+    CHECK(b, reg_read(b, trace_offset(1, 0)), 0);
+    // Reported, the hit is a trigger of the next cycle, and its record is still dropped.
+    reg_write(b, kFaultMask, 0x7E);
+    core_granted(b, 0x22, 0x0);
+    CHECK(b, b.out().trace_frozen, 0);
+    b.tick();
+    CHECK(b, b.out().trace_frozen, 1);
+    CHECK(b, b.out().fault_code, kWatch);
+    CHECK(b, count(), 1);
+    reg_write(b, kFaultStatus, 0x7F);
+    reg_write(b, kFaultMask, 0x3E & ~(1u << kIllegalBe));
     // Mode 3: owner. Bring-up records only.
     reg_write(b, kTraceCtrl, 1);
     reg_write(b, kWatch0Ctrl, 0);
@@ -2084,6 +2314,7 @@ int main() {
     test_window_timing();
     test_watchpoints();
     test_trace_filter();
+    test_watch_timing();
     for (int post : {0, 1, 7}) test_post_trigger(post);
     test_post_trigger_control();
     test_timeout_limit();

@@ -2342,8 +2342,9 @@ bool watch_kinds() {
     return bench.check_shadow();
 }
 
-// A reported hit: fault WATCH, the trace frozen with the hit as its newest entry; hits
-// on both watchpoints in one record (one event); a hit on a record with a check code.
+// A reported hit: fault WATCH in the cycle after the record, the trace frozen with the hit
+// as its newest entry (no record completes in that cycle); hits on both watchpoints in one
+// record (one event); a hit on a record with a check code (its code first, WATCH next).
 bool watch_report(const char* name, Master master) {
     Bench bench(name, master == Master::kCore ? 111 : 112);
     if (!reset_for(bench, 2)) return false;
@@ -2419,6 +2420,10 @@ struct TraceShadow {
     uint32_t left = 0;
     std::deque<ObservedRecord> entries;
     uint64_t reported = 0;     // reported fault events
+    // A watch hit is registered: its WATCH event acts at the edge ending the cycle after
+    // its record, after that cycle's record, if any (Watchpoints).
+    bool hit_pending = false;
+    uint64_t hit_cycle = 0;
     explicit TraceShadow(const KgParams& p) : params(p) {}
     bool hit(const ObservedRecord& rec) const {
         return watch_hits(params, watch[0], rec) || watch_hits(params, watch[1], rec);
@@ -2427,7 +2432,7 @@ struct TraceShadow {
         switch (filter & 3) {
         case 0: return true;
         case 1: return rec.we != 0;
-        case 2: return rec.code != kFaultNone || hit(rec);
+        case 2: return rec.code != kFaultNone;   // a watch hit does not make a record pass
         default: return rec.owner_dbg == (((filter >> 2) & 1) != 0);
         }
     }
@@ -2435,20 +2440,37 @@ struct TraceShadow {
         entries.push_back(rec);
         if (entries.size() > size_t(params.trace_depth)) entries.pop_front();
     }
+    bool watch_reported() const { return ((mask >> kFaultWatch) & 1) != 0; }
+    void trigger() {
+        if (state != kArmed) return;
+        state = post == 0 ? kFrozen : kPost;
+        left = post;
+    }
+    // The WATCH event of a pending hit in a cycle without a record.
+    void settle() {
+        if (!hit_pending) return;
+        hit_pending = false;
+        if (!watch_reported()) return;
+        ++reported;
+        trigger();
+    }
     void take(const ObservedRecord& rec) {
+        if (hit_pending && rec.cycle > hit_cycle + 1) settle();
+        const bool watch_now = hit_pending && rec.cycle == hit_cycle + 1 && watch_reported();
+        hit_pending = false;
         const bool code_reported = rec.code != kFaultNone && ((mask >> rec.code) & 1);
-        const bool watch_reported = hit(rec) && ((mask >> kFaultWatch) & 1);
-        reported += (code_reported ? 1 : 0) + (watch_reported ? 1 : 0);
-        const bool trigger = code_reported || watch_reported;
+        reported += (code_reported ? 1 : 0) + (watch_now ? 1 : 0);
         if (state == kArmed) {
-            if (passes(rec) || trigger) store(rec);
-            if (trigger) {
-                state = post == 0 ? kFrozen : kPost;
-                left = post;
-            }
+            // Stored if it passes or its own code triggers; then the cycle's trigger.
+            if (passes(rec) || code_reported) store(rec);
+            if (code_reported || watch_now) trigger();
         } else if (state == kPost && passes(rec)) {
             store(rec);
             if (--left == 0) state = kFrozen;
+        }
+        if (hit(rec)) {
+            hit_pending = true;
+            hit_cycle = rec.cycle;
         }
     }
     void rearm() {
@@ -2503,6 +2525,8 @@ struct TraceRun {
                          [](const ObservedRecord& a, const ObservedRecord& b) { return a.cycle < b.cycle; });
         for (const ObservedRecord& rec : pending) shadow.take(rec);
         pending.clear();
+        // Called cycles after the last record: a pending watch hit has acted.
+        shadow.settle();
     }
     // A register write that acts on the trace, with the shadow's records of the cycles
     // before it taken first.
@@ -2547,7 +2571,8 @@ bool trace_filter_modes() {
     Bench bench("trace_filter_modes", 120);
     if (!reset_for(bench, 2)) return false;
     TraceRun run(bench, 120);
-    // The watched word makes records that pass the faults filter without a code.
+    // The watched word makes hit records without a code, which the faults filter drops:
+    // the hit is known only in the cycle after the record.
     const uint32_t watched = dbg_word_lo(bench.params) + 3;
     WatchSetting& watch = run.shadow.watch[0];
     watch.ctrl = kWatchEnable | kWatchReads | kWatchWrites | kWatchCore | kWatchDbg;
@@ -2574,6 +2599,49 @@ bool trace_filter_modes() {
         if (run.shadow.entries.empty() && m != 0) return bench.fail("a filter mode stored nothing");
         std::printf("  filter %-15s %zu entries\n", names[m], run.shadow.entries.size());
     }
+    return bench.check_shadow();
+}
+
+// A reported watch hit as the trigger under each filter mode, N 0 and 1, on core and
+// bring-up records, against the harness's trace: the WATCH event acts in the cycle after
+// its record, and a hit does not make its record pass the filter (Watchpoints).
+bool trace_watch_trigger() {
+    Bench bench("trace_watch_trigger", 127);
+    if (!reset_for(bench, 2)) return false;
+    TraceRun run(bench, 127);
+    const uint32_t watched = dbg_word_lo(bench.params) + 3;
+    WatchSetting& watch = run.shadow.watch[0];
+    watch.ctrl = kWatchEnable | kWatchReads | kWatchWrites | kWatchCore | kWatchDbg;
+    watch.addr = watched;
+    watch.amask = addr_mask(bench.params);
+    if (!reg_write(bench, kRegWatchAddr, watched) || !reg_write(bench, kRegWatchAmask, watch.amask) ||
+        !reg_write(bench, kRegWatchCtrl, watch.ctrl)) return false;
+    if (!run.control(kRegFaultMask, kFaultMaskAll)) return false;
+    const uint32_t modes[] = {0, 1, 2, 3, 3 | 4};
+    int runs = 0;
+    for (uint32_t post = 0; post < 2; ++post) {
+        for (uint32_t mode : modes) {
+            if (!run.control(kRegTraceCfg, mode | (post << 8)) || !run.control(kRegTraceCtrl, 1) ||
+                !run.control(kRegFaultStatus, 0x7F)) return false;
+            if (!run.traffic(bench.params.trace_depth, false)) return false;
+            // The hit itself, by each owner in turn, then traffic that may end the phase.
+            const uint8_t we = (runs & 2) ? 0xF : 0x0;
+            if (runs & 1) {
+                bench.dbg.queue.push_back(dbg_access(watched, we, 0x600D0000u | uint32_t(runs)));
+                if (!drain_dbg(bench)) return false;
+            } else if (!core_access(bench, run.core, watched, we, 0x600D0000u | uint32_t(runs))) {
+                return false;
+            }
+            if (!run.traffic(4, false)) return false;
+            if (run.shadow.state == TraceShadow::kArmed) return bench.fail("the harness saw no trigger from the hit");
+            if (!bench.out.fault || bench.out.fault_code != kFaultWatch) return bench.fail("the first fault is not WATCH");
+            char what[64];
+            std::snprintf(what, sizeof what, "watch trigger, filter %u, N %u", mode, post);
+            if (!check_trace(bench, run.shadow, what)) return false;
+            ++runs;
+        }
+    }
+    std::printf("  %d triggers by a watch hit\n", runs);
     return bench.check_shadow();
 }
 
@@ -3025,6 +3093,7 @@ std::vector<TestCase> all_tests() {
         {"watch_report_dbg", [] { return watch_report("watch_report_dbg", Master::kDbg); }, kBuildDefault},
         {"trace_filter_modes", [] { return trace_filter_modes(); }, kBuildDefault | kBuildSmall},
         {"trace_trigger_filtered", [] { return trace_trigger_filtered(); }, kBuildDefault | kBuildSmall},
+        {"trace_watch_trigger", [] { return trace_watch_trigger(); }, kBuildDefault | kBuildSmall},
         {"trace_post_0", [] { return trace_post_trigger("trace_post_0", 0); }, kBuildDefault | kBuildSmall},
         {"trace_post_1", [] { return trace_post_trigger("trace_post_1", 1); }, kBuildDefault | kBuildSmall},
         {"trace_post_depth_m1", [] { return trace_post_trigger("trace_post_depth_m1", uint32_t(harness_params().trace_depth - 1)); }, kBuildDefault | kBuildSmall},
