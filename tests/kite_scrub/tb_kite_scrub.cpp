@@ -2425,6 +2425,37 @@ bool random_one_pass() {
     return true;
 }
 
+// The starvation count saturates at 65535 (section "Scrub engine"): a full-load master's read
+// locked un-granted by a RAM that never grants, with a scrub read due, for 70,000 cycles at
+// FORCE_AFTER 65535; when the RAM answers, the saturated count forces the steal in the next
+// cycle (a count that wrapped would not), compared with the model in every cycle.
+bool starvation_saturates() {
+    Bench bench("starvation_saturates", 140);
+    if (!bring_up(bench)) return false;
+    if (!bench.apb_write(kRegTiming, 0xFFFFu << 16)) return false;
+    RandomMasterConfig config;
+    config.p_gap = 0;
+    bench.master.reset(new RandomMaster(bench.params, config, 141));
+    bench.grant_hook = [](const Outputs&) { return 0; };
+    if (!bench.run(70000)) return false;
+    const uint32_t starve = bench.model.state().starve;
+    bench.grant_hook = nullptr;
+    uint64_t forced = 0;
+    bench.on_cycle = [&] {
+        if (bench.in.mem_req && (bench.decision.owner == kOwnerScrub || bench.decision.owner == kOwnerWriteback) &&
+            bench.in.ram_grant) {
+            ++forced;
+        }
+    };
+    if (!bench.run(20)) return false;
+    bench.on_cycle = nullptr;
+    figure("starvation count after 70,000 cycles locked to the master (saturates at 65535)", starve, "cycles",
+           starve == 65535);
+    figure("forced steals in the 20 cycles after the RAM answers, FORCE_AFTER 65535", double(forced), "reads",
+           forced >= 1);
+    return starve == 65535 && forced >= 1;
+}
+
 // ---------------------------------------------------------------------------------------------
 
 struct TestCase {
@@ -2474,6 +2505,7 @@ std::vector<TestCase> all_tests() {
         {"one_pass_zero_latency", one_pass_zero_latency, all},
         {"wb_drop_rate", wb_drop_rate, all},
         {"random_one_pass", random_one_pass, all},
+        {"starvation_saturates", starvation_saturates, all},
     };
 }
 
