@@ -19,9 +19,6 @@
 #ifndef KSS_CASES_DIR
 #define KSS_CASES_DIR "tests/cases"
 #endif
-#ifndef KSS_TEST_DIR
-#define KSS_TEST_DIR "tests/kite_subsys"
-#endif
 
 namespace kss {
 namespace {
@@ -68,7 +65,7 @@ bool make_image(Image& image, bool with_handler) {
     image.words = gcd.words;
     image.entry = gcd.entry;
     if (with_handler) {
-        const tb::Listing handler = tb::load_listing(std::string(KSS_TEST_DIR) + "/kss_handler.lst");
+        const tb::Listing handler = tb::load_listing(std::string(KSS_CASES_DIR) + "/kss_handler.lst");
         if (handler.words.empty()) return false;
         for (const auto& word : handler.words) image.words[word.first] = word.second;
         image.entry = handler.entry;

@@ -26,10 +26,10 @@ KSS_CPP := $(KSS_TB)/kss_tests.cpp $(KSS_TB)/kss_bench.cpp $(KSS_TB)/kss_model.c
 KSS_HDRS := $(wildcard $(KSS_TB)/*.h) tests/model/kg_model.h tests/kite_scrub/ks_model.h tests/kite_scrub/ks_ram.h \
 	tests/kite_scrub/ks_code.h tests/kite_lockstep/kl_model.h tests/kite_irqmon/ki_model.h \
 	tests/kite_jtag/jtag_model.h tests/kite_jtag/host.h tests/top/mips_iss.h tests/top/drivers.h tests/top/tb_common.h
-KSS_CASES := tests/cases/gcd.lst tests/cases/gcd_pairs.txt tests/cases/seeds.txt $(KSS_TB)/kss_handler.lst
+KSS_CASES := tests/cases/gcd.lst tests/cases/gcd_pairs.txt tests/cases/seeds.txt tests/cases/kss_handler.lst
 KSS_CFLAGS := $(foreach dir,$(KSS_TB) tests/model tests/kite_scrub tests/kite_lockstep tests/kite_irqmon \
 	tests/kite_jtag tests/top,-CFLAGS -I$(CURDIR)/$(dir)) \
-	-CFLAGS -DKSS_CASES_DIR=\\\"$(CURDIR)/tests/cases\\\" -CFLAGS -DKSS_TEST_DIR=\\\"$(CURDIR)/$(KSS_TB)\\\"
+	-CFLAGS -DKSS_CASES_DIR=\\\"$(CURDIR)/tests/cases\\\"
 KSS_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+5
 # Builds of the verification plan: the defaults; DELAY 0 with one external line; a small RAM
 # with TIMEOUT 17 and eight external lines (the harness gets the same values). The GCD
