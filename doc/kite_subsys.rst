@@ -692,7 +692,7 @@ lint, elaboration clean (no latch, loop, undriven or       no warning   ``make l
 multiply driven net)                                       unwaived     ``make elab-kite_subsys``
 =========================================================  ===========  ============================
 
-No figure has been measured against this specification yet.
+The measured figures are in the README, each with the make target that measured it.
 
 Bound checkers
 ==============
