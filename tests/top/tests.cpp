@@ -2645,6 +2645,63 @@ bool trace_watch_trigger() {
     return bench.check_shadow();
 }
 
+// Records in consecutive cycles around a reported hit, the memory granting every cycle:
+// with N = 0 the frozen trace ends with the hit record and the record of the next cycle;
+// the WATCH event of the earlier record is taken before the check code of the record in
+// its own cycle; a record with a check code and a hit gives its code, then WATCH.
+bool watch_back_to_back() {
+    Bench bench("watch_back_to_back", 128);
+    if (!reset_for(bench, 2)) return false;
+    bench.grant_hook = [](const KgOutputs&) { return 1; };
+    TraceRun run(bench, 128);
+    const uint32_t word = dbg_word_lo(bench.params) + 5;
+    WatchSetting& watch = run.shadow.watch[0];
+    watch.ctrl = kWatchEnable | kWatchWrites | kWatchCore;
+    watch.addr = word;
+    watch.amask = addr_mask(bench.params);
+    if (!reg_write(bench, kRegWatchAddr, word) || !reg_write(bench, kRegWatchAmask, watch.amask) ||
+        !reg_write(bench, kRegWatchCtrl, watch.ctrl)) return false;
+    if (!run.control(kRegFaultMask, kFaultMaskAll)) return false;
+    struct Case {
+        uint8_t hit_we;     // enables of the watched write
+        uint8_t next_we;    // enables of the record in the next cycle
+        int first_code;     // first fault
+        uint32_t events;    // FAULT_COUNT
+    };
+    const Case cases[] = {
+        {0xF, 0x0, kFaultWatch, 1},
+        {0xF, 0x6, kFaultWatch, 2},
+        {0x6, 0x0, kFaultIllegalBe, 2},
+    };
+    for (const Case& c : cases) {
+        if (!run.control(kRegTraceCtrl, 1) || !run.control(kRegFaultStatus, 0x7F) ||
+            !run.control(kRegFaultCount, 0)) return false;
+        const uint32_t addrs[] = {word - 1, word, word + 1, word + 2};
+        const uint8_t wes[] = {0x0, c.hit_we, c.next_we, 0x0};
+        for (int i = 0; i < 4; ++i) {
+            DirectedAccess access;
+            access.req = {true, addrs[i], wes[i], 0xB0B00000u | uint32_t(i)};
+            run.core->queue.push_back(access);
+        }
+        const uint64_t start = bench.cycle;
+        if (!bench.run_until(200, [&] { return run.core->empty(); }) || !bench.run(3)) return false;
+        std::vector<uint64_t> cycles;
+        for (const ObservedRecord& rec : run.pending) cycles.push_back(rec.cycle);
+        run.flush();
+        if (cycles.size() != 4 || cycles[3] - cycles[0] != 3) return bench.fail("the four records were not in consecutive cycles");
+        if (!bench.out.trace_frozen || !bench.out.fault || bench.out.fault_code != uint8_t(c.first_code)) {
+            return bench.fail("first fault or freeze of the back-to-back records");
+        }
+        if (!check_trace(bench, run.shadow, "back-to-back records around a hit")) return false;
+        if (!expect_reg(bench, kRegFaultAddr, word, "FAULT_ADDR names the hit record") ||
+            !expect_reg(bench, kRegFaultCount, c.events, "FAULT_COUNT of the back-to-back records")) return false;
+        std::printf("  hit enables %x, next %x: %zu entries from cycle %llu\n", c.hit_we, c.next_we,
+                    run.shadow.entries.size(), (unsigned long long)start);
+    }
+    bench.grant_hook = nullptr;
+    return bench.check_shadow();
+}
+
 // A trigger the filter would drop is stored: a core read of an aliased address under the
 // writes filter and under the bring-up-only filter.
 bool trace_trigger_filtered() {
@@ -3094,6 +3151,7 @@ std::vector<TestCase> all_tests() {
         {"trace_filter_modes", [] { return trace_filter_modes(); }, kBuildDefault | kBuildSmall},
         {"trace_trigger_filtered", [] { return trace_trigger_filtered(); }, kBuildDefault | kBuildSmall},
         {"trace_watch_trigger", [] { return trace_watch_trigger(); }, kBuildDefault | kBuildSmall},
+        {"watch_back_to_back", [] { return watch_back_to_back(); }, kBuildDefault | kBuildSmall},
         {"trace_post_0", [] { return trace_post_trigger("trace_post_0", 0); }, kBuildDefault | kBuildSmall},
         {"trace_post_1", [] { return trace_post_trigger("trace_post_1", 1); }, kBuildDefault | kBuildSmall},
         {"trace_post_depth_m1", [] { return trace_post_trigger("trace_post_depth_m1", uint32_t(harness_params().trace_depth - 1)); }, kBuildDefault | kBuildSmall},
