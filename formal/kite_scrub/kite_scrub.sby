@@ -1,9 +1,9 @@
 # kite-scrub proofs, abc pdr, unbounded: the whole block at RAM_BYTES_LOG2 4 (block_small,
 # zero_wait_small) and at the default 13 without the two whole-address properties (block,
 # zero_wait); the starvation-count properties in tasks of their own (steal_small,
-# steal_zero_wait_small); the SECDED units against the
-# specification function (secded); the cover run (cover, smtbmc, bounded). Properties, tasks
-# and twins: formal/kite_scrub/proofs.txt.
+# steal_zero_wait_small, with the shadow invariants that make them inductive); the SECDED
+# units against the specification function (secded); the cover run (cover, smtbmc, bounded).
+# Properties, tasks and twins: formal/kite_scrub/proofs.txt.
 [tasks]
 block_small
 zero_wait_small

@@ -6,8 +6,9 @@
 // starvation counts and the newer-lane record are harness shadows written from the
 // specification's rules, read from the block's nets named in section "Units". GROUP 1 asserts
 // only the properties that compare the owner with the shadow starvation count
-// (idle_steal_no_pause), GROUP 0 all others; GROUP 2 is GROUP 0 without the two properties over
-// whole word addresses (scrub_addr_in_range, wb_no_newer_data), for the default RAM size.
+// (idle_steal_no_pause), with the invariants that equate those shadows and the lock with the
+// engine's registers (asserted, so proved with it and making it inductive), GROUP 0 all others;
+// GROUP 2 is GROUP 0 without the two properties over whole word addresses.
 module kite_scrub_props #(
     parameter integer RAM_BYTES_LOG2 = 13,
     parameter integer INIT_ON_RESET = 1,
@@ -103,6 +104,11 @@ module kite_scrub_props #(
   wire range_write = u_dut.range_write;
   wire one_pass = u_dut.one_pass;
   wire pass_start = u_dut.pass_start;
+  // The engine's own lock, restart flag and counts, for the shadow invariants only.
+  wire eng_lock = u_dut.u_engine.lock_reg;
+  wire eng_restart = u_dut.u_engine.restart_pending_reg;
+  wire [15:0] eng_gap = u_dut.u_engine.gap_count_reg;
+  wire [15:0] eng_starve = u_dut.u_engine.starve_count_reg;
 
   // ---------------------------------------------------------------- environment
   reg prev_psel = 1'b0;
@@ -180,7 +186,7 @@ module kite_scrub_props #(
     end
     // The read that may find a write-back, and the lanes written since (its data phase included).
     if (dphase_valid && !wb_pending) begin
-      tr_addr <= dphase_addr;
+      tr_addr  <= dphase_addr;
       tr_newer <= m_ram_addr == dphase_addr ? newer_lanes : 4'd0;
     end else if (m_ram_addr == tr_addr) begin
       tr_newer <= tr_newer | newer_lanes;
@@ -190,6 +196,11 @@ module kite_scrub_props #(
   // ---------------------------------------------------------------- properties
   always @* begin
     if (armed && GROUP == 1) begin
+      // Shadow invariants: from the first reset edge the shadows follow the engine's registers.
+      f_shadow_lock : assert (sh_lock == eng_lock);
+      f_shadow_restart : assert (sh_restart == eng_restart);
+      f_shadow_gap : assert (sh_gap == eng_gap);
+      f_shadow_starve : assert (sh_starve == eng_starve);
       // idle_steal_no_pause
       if (s_mem_req && !sh_lock && !init_active && engine_owner) begin
         f_idle_steal_no_pause : assert (sh_forced);
@@ -244,7 +255,8 @@ module kite_scrub_props #(
     if (armed && !rst) begin
       c_forced_steal : cover (s_mem_req && engine_owner && m_ram_grant);
       c_wb_granted : cover (owner == OWNER_WRITEBACK && granted);
-      c_master_waits_behind_scrub : cover (sh_lock && owner == OWNER_SCRUB && s_mem_req && !s_mem_grant);
+      c_master_waits_behind_scrub :
+      cover (sh_lock && owner == OWNER_SCRUB && s_mem_req && !s_mem_grant);
       c_range_write_locked : cover (range_write && owner == OWNER_SCRUB && sh_lock);
       c_one_pass_done : cover (pass_end);
       c_wb_refused_slot_full : cover (dphase_valid && rd_lane_ce != 4'd0 && wb_en && wb_pending);
