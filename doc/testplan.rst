@@ -271,7 +271,8 @@ other tests, the random ones above all, usually hit it too.
      - a watchpoint hit with ``FAULT_MASK`` bit 6 clear: status only
      - ``watch_kinds``
    * - ``cp_watch_with_code``
-     - a watchpoint hit on a record with a check code: two fault events in one cycle
+     - a watchpoint hit on a record with a check code: two fault events in consecutive
+       cycles, the check code in the record's cycle, WATCH in the next
      - ``watch_report_core``
    * - ``cp_trace_filter_drop``
      - a record not stored because the capture filter dropped it
@@ -350,9 +351,20 @@ settings, the trace filter and post-trigger count).
        ``WATCH_STATUS`` against the harness's hit table; hits masked at reset
      - default, small
    * - ``watch_report_core``, ``watch_report_dbg``
-     - a reported hit: WATCH fault, trace frozen with the hit as newest entry; both watchpoints
-       on one record give one event; a hit on a record with a check code gives two
+     - a reported hit: WATCH fault in the cycle after the record, trace frozen with the hit as
+       newest entry; both watchpoints on one record give one event; a hit on a record with a
+       check code gives two
      - default
+   * - ``trace_watch_trigger``
+     - a reported watch hit as the trigger under each filter mode, *N* 0 and 1, core and
+       bring-up hits; the hit record kept only if it passes the filter, against the harness's
+       trace
+     - default, small
+   * - ``watch_back_to_back``
+     - records in consecutive cycles around a reported hit: the frozen trace ends with the hit
+       and the next record; WATCH before the next record's check code; a check code with a hit
+       gives the code, then WATCH
+     - default, small
    * - ``trace_filter_modes``
      - each filter mode against the harness's trace, partly filled and wrapped
      - default, small
