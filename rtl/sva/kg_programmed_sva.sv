@@ -234,16 +234,18 @@ module kg_programmed_sva #(
   end
 
   // Twin of the formal window rule: no write into a window, as it stood when the request was
-  // first checked (the core's first cycle, the bring-up's accept cycle), reaches m_mem_we.
+  // first checked (the core's first cycle, the bring-up's accept cycle), reaches m_mem_we. The
+  // owner is printed as a bit: a ?: on this variable in the action block stops Verilator 5.052
+  // with an internal error when expression coverage is compiled in.
   a_prog_no_window_write :
   assert property (@(posedge clk) disable iff (rst || !seen_reset_reg)
       (m_mem_req && (m_mem_we != 4'b0000)) |-> !port_window_write)
   else
     $error(
-        "programmed: write %b into an enabled window at %h reached m_mem_we (owner %s)",
+        "programmed: write %b into an enabled window at %h reached m_mem_we (bring-up owner %b)",
         m_mem_we,
         m_mem_addr,
-        owner_dbg ? "bring-up" : "core"
+        owner_dbg
     );
 
   a_prog_limit :
