@@ -1,4 +1,4 @@
-# Proves mutant M12 (TRST* branch of the holder's STREAM template valid flag) equivalent to the release kite_jtag on every tck-side output wherever the release design's output is defined (from the first TRST* on); run by make mutants-kite_jtag in its work folder, gold m00/, gate m12/.
+# Attempts to prove mutant M12 (TRST* branch of the holder's STREAM template valid flag) equivalent to the release kite_jtag on every tck-side output wherever the release design's output is defined (from the first TRST* on); run by make mutants-kite_jtag in its work folder, gold m00/, gate m12/. Not yet finished: a run proved 90 of its 105 partitions, none failing, before it was stopped; M12 stays waived in the table.
 # The design is the block less its clk side: the master and the two clk-domain
 # synchronizers are removed and the master's outputs (ack, lost, response)
 # become free inputs, a superset of what the master can drive; the tck side's
