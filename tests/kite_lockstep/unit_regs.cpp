@@ -276,6 +276,7 @@ public:
     uint64_t disagreements = 0;   // cycles with rst low whose driven results disagree
     uint64_t cmp_faults_seen = 0; // of those, cycles where STATUS.CMP_FAULT was set after
     uint64_t pair_equal = 0;
+    uint64_t pair_split = 0;      // cycles whose pair error state differs from STATUS.ERROR
     uint64_t injected = 0;
     uint64_t event_faults = 0;    // compared cycles with the two units' real fields made to differ
     double real_rate = 0.05;      // chance of a real difference in a compared cycle
@@ -327,11 +328,9 @@ public:
         in.res_b_real_n = ~res_b_real_ & 0x1F;
         // A faulty unit's event path: one bit of one unit's real fields wrong in a compared
         // cycle, so that STATUS, COUNT and the record (unit A's events) and the pair (unit B's)
-        // take their own. Only while an error is recorded and not being cleared: the bound
-        // checker of kl_regs holds the pair to STATUS.ERROR in every cycle, which a split of
-        // the event paths would break for a cycle (a healthy block never splits them).
-        const bool status_write = in.psel && in.penable && in.pwrite && (in.paddr & 0xFFC) == kl::kRegStatus;
-        if (compare_on && top_->lockstep_error && !status_write && chance(fault_rate * 4)) {
+        // take their own, with or without an error recorded and with or without a clearing
+        // write: the two error states then differ until a clear in a cycle whose events agree.
+        if (compare_on && chance(fault_rate * 4)) {
             uint32_t& target = (u32() & 1) ? in.real_b : in.real_a;
             target ^= 1u << (u32() % 5);
             target &= gate;
@@ -374,6 +373,7 @@ public:
             fail(text);
         }
         if (started_ && got.pair_p == got.pair_n) ++pair_equal;
+        if (started_ && (got.pair_p == got.pair_n) != got.error) ++pair_split;
         const bool disagree = (in.res_a_fields ^ in.res_b_fields_n) != 0x1F || in.res_a_any == in.res_b_any_n ||
                               (in.res_a_real ^ in.res_b_real_n) != 0x1F;
         if (started_ && !in.rst && disagree) ++disagreements;
@@ -563,6 +563,8 @@ int main(int argc, char** argv) {
     figure("cycles with disagreeing unit results", double(bench.disagreements), bench.disagreements > 100,
            &failures);
     figure("cycles with the pair equal", double(bench.pair_equal), bench.pair_equal > 100, &failures);
+    figure("cycles with the pair apart from STATUS.ERROR", double(bench.pair_split),
+           bench.pair_split > 100, &failures);
     figure("compared cycles with differing real fields of the units", double(bench.event_faults),
            bench.event_faults > 100, &failures);
     figure("resets in operation", double(resets), resets > 10, &failures);

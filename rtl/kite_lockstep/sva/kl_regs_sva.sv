@@ -1,6 +1,7 @@
 // Bound checker for kl_regs, from the specification's Cross-check, Two-rail error pair, First-mismatch
-// record and count and Self-test sections: the comparator fault status, the count's monotony and
-// saturation, the self-test state of both units from the APB writes.
+// record and count and Self-test sections: the comparator fault status, the pair's error state against
+// STATUS.ERROR while the units' real events agree, the count's monotony and saturation, the self-test
+// state of both units from the APB writes.
 module kl_regs_sva #(
     parameter integer ADDR_W  = 30,
     parameter integer AUX_W   = 8,
@@ -19,6 +20,8 @@ module kl_regs_sva #(
     input wire [37+ADDR_W+AUX_W-1:0] inj_mask_a,
     input wire [37+ADDR_W+AUX_W-1:0] inj_mask_b,
     input wire [COUNT_W-1:0] count_value,
+    input wire [4:0] real_fields_a,
+    input wire [4:0] real_fields_b,
     input wire [4:0] result_a_fields,
     input wire result_a_any,
     input wire [4:0] result_a_real,
@@ -142,9 +145,16 @@ module kl_regs_sva #(
       (!status_cmp_fault && !cmp_fault_now) |=> !status_cmp_fault)
   else $error("regs: STATUS.CMP_FAULT rose without a disagreement of the units");
 
+  // STATUS.ERROR takes its real events from unit A, the pair from unit B, with the
+  // same clear and every other set term: the two error states stay equal while the
+  // units' real events agree, and a clear with agreeing events makes them equal again.
+  wire pair_error = lockstep_error_p == lockstep_error_n;
+  wire real_events_agree = (|real_fields_a) == (|real_fields_b);
+  wire pair_follows_status = rst || (real_events_agree && ((pair_error == status_error) || clear_error));
+
   a_regs_pair_is_error :
   assert property (@(posedge clk) disable iff (!seen_reset_reg)
-      (lockstep_error_p == lockstep_error_n) == status_error)
+      pair_follows_status |=> (pair_error == status_error))
   else
     $error(
         "regs: pair %b%b disagrees with STATUS.ERROR %b",
@@ -152,6 +162,16 @@ module kl_regs_sva #(
         lockstep_error_n,
         status_error
     );
+
+  a_regs_pair_unit_b_event :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg)
+      (!rst && (|real_fields_b)) |=> pair_error)
+  else $error("regs: a real event of unit B did not make the pair equal");
+
+  a_regs_error_unit_a_event :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg)
+      (!rst && (|real_fields_a)) |=> status_error)
+  else $error("regs: a real event of unit A did not set STATUS.ERROR");
 
   c_regs_count_saturated :
   cover property (@(posedge clk) count_value == COUNT_MAX);
@@ -188,6 +208,8 @@ bind kl_regs kl_regs_sva #(
     .inj_mask_a(inj_mask_a),
     .inj_mask_b(inj_mask_b),
     .count_value(count_reg),
+    .real_fields_a(real_fields_a),
+    .real_fields_b(real_fields_b),
     .result_a_fields(result_a_fields),
     .result_a_any(result_a_any),
     .result_a_real(result_a_real),
