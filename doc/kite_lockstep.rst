@@ -859,9 +859,12 @@ In ``rtl/kite_lockstep/sva/``, bound into the units and the top, on under
   ``De | Ie`` and ``De`` of the cycle before (unit B's inverted);
 * a disagreement with ``rst`` low sets ``STATUS.CMP_FAULT`` at the next edge;
   ``STATUS.CMP_FAULT`` holds until a clearing write or ``rst``;
-* the two-rail pair: complementary exactly when ``STATUS.ERROR`` is clear,
-  ``lockstep_error_p`` inverts at every edge with ``rst`` low, (0, 1) after an
-  edge with ``rst`` high;
+* the two-rail pair: complementary exactly when ``STATUS.ERROR`` is clear (on
+  the whole block in every cycle; in ``u_regs``' own checker after every cycle
+  whose two units' real events agree, with the error states equal, a clearing
+  write or ``rst``; a real event of unit B makes the pair equal, one of unit A
+  sets ``STATUS.ERROR``), ``lockstep_error_p`` inverts at every edge with
+  ``rst`` low, (0, 1) after an edge with ``rst`` high;
 * ``COUNT`` never decreases except by a write or ``rst`` and never wraps;
 * ``inj_mask_a`` and ``inj_mask_b`` have at most one bit set, and are the
   one-hot of the pending index for the chosen units and zero otherwise;

@@ -32,7 +32,9 @@ The plan follows *kite-lockstep lockstep comparator: specification*, section
        parameters and ``DELAY`` 0 with ``ADDR_W`` 16, ``AUX_W`` 32, ``COUNT_W`` 3
      - every output in every cycle against a model of the register block, its compare inputs
        from a model of the two units with results that disagree (one unit's result bit wrong
-       for a cycle); the APB map and every offset's ``PSLVERR``, write-one-to-clear bit by
+       for a cycle) and real fields that differ between the units (one unit's event path
+       wrong for a cycle, with or without an error recorded), the pair's error state then
+       apart from ``STATUS.ERROR`` until a clear; the APB map and every offset's ``PSLVERR``, write-one-to-clear bit by
        bit, the self-test control (unit bits, both unit bits ignored, out-of-range index,
        cancel), ``COUNT`` saturation, random traffic with resets in operation
      - ``make test-kite_lockstep``
