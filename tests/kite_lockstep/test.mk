@@ -191,6 +191,3 @@ test-kite_lockstep-params:
 	echo "FIGURE parameter range ends elaborated                        $$built of $(words $(KL_EDGE_PARAMS))"; \
 	[ $$status = 0 ] && echo "PASS test-kite_lockstep-params" || { echo "FAIL test-kite_lockstep-params"; exit 1; }
 
-# Sign-off: the builds whose runs count for coverage-<block>, and the known-issue runs left out.
-kite_lockstep_COV_BINS = $(KL_BINS) $(KL_UNIT_COMPARE)
-kite_lockstep_COV_KNOWN = $(KL_KNOWN_ISSUES)
