@@ -4,6 +4,7 @@
 # kl_compare, kl_delay_line (every DEPTH, two widths) and kl_regs (two parameter sets) alone as
 # Verilator tops. Every test of every build runs from random initial state; the reset test on
 # several seeds.
+# test-kite_lockstep-gate runs one of the block tests on the routed netlist (pnr-kite_lockstep).
 KL_TB_DIR := tests/kite_lockstep
 KL_RTL := $(shell cat rtl/kite_lockstep/kite_lockstep.f 2>/dev/null)
 KL_SVA := $(shell cat rtl/kite_lockstep/sva/kite_lockstep_sva.f 2>/dev/null)
@@ -191,3 +192,40 @@ test-kite_lockstep-params:
 	echo "FIGURE parameter range ends elaborated                        $$built of $(words $(KL_EDGE_PARAMS))"; \
 	[ $$status = 0 ] && echo "PASS test-kite_lockstep-params" || { echo "FAIL test-kite_lockstep-params"; exit 1; }
 
+# Gate-level test (pnr-kite_lockstep): the routed netlist in the block harness with the kit's
+# cell models, without the bound checkers (they bind to RTL internals that synthesis removes);
+# the harness drives and reads the block through its ports alone. lockstep_flip runs random
+# programs with flipped shadow bits in all five fields, reads back and clears the first-mismatch
+# record, COUNT and STATUS, and checks the two-rail pair in every cycle, from random initial
+# state. The netlist carries no parameters: the harness takes the flow's DELAY (KL_SYNTH_DELAY
+# of flow/kite_lockstep/config.mk, 2 unless the run set it) and every other default.
+kite_lockstep_GATE_TEST := test-kite_lockstep-gate
+KL_GATE_TEST := lockstep_flip
+KL_GATE_DELAY = $(or $(KL_SYNTH_DELAY),2)
+KL_GATE_DIR = $(BUILD)/kite_lockstep/gate
+KL_GATE_BIN = $(KL_GATE_DIR)/Vkite_lockstep
+KL_GATE_TIMEOUT := 3600
+
+$(KL_GATE_BIN): $(KL_LIB) $(KL_TB_DIR)/dut_verilator.cpp $(KL_HEADERS) $(PNR_NETLIST_kite_lockstep)
+	@test -s $(PNR_CELL_MODELS)/sky130_fd_sc_hd.v || { echo "FAIL no cell models in $(PNR_CELL_MODELS)"; exit 1; }
+	@mkdir -p $(KL_GATE_DIR)
+	@# Verilator's own makefile does not see the library change: relink every time.
+	rm -f $@
+	$(VERILATOR) $(VL_SIM_FLAGS) $(KL_GATE_DIR) --top-module kite_lockstep -o Vkite_lockstep \
+		$(GATE_VL_FLAGS) $(GATE_CELL_FLAGS) -CFLAGS -I$(CURDIR)/$(KL_TB_DIR) -CFLAGS -I$(CURDIR)/tests/top \
+		-CFLAGS -DHARNESS_DELAY=$(KL_GATE_DELAY) $(GATE_CELL_SRCS) $(PNR_NETLIST_kite_lockstep) \
+		$(KL_TB_DIR)/dut_verilator.cpp $(CURDIR)/$(KL_LIB)
+
+.PHONY: test-kite_lockstep-gate
+test-kite_lockstep-gate:
+	@test -s $(PNR_NETLIST_kite_lockstep) || { echo "test-kite_lockstep-gate: FAIL, no netlist $(PNR_NETLIST_kite_lockstep)"; exit 1; }
+	@$(MAKE) --no-print-directory $(KL_GATE_BIN) || { echo "test-kite_lockstep-gate: FAIL, build"; exit 1; }
+	@$(KL_GATE_BIN) --list | grep -qxF $(KL_GATE_TEST) || { echo "test-kite_lockstep-gate: FAIL, no test $(KL_GATE_TEST)"; exit 1; }
+	@log=$(KL_GATE_DIR)/$(KL_GATE_TEST).log; \
+	if timeout $(KL_GATE_TIMEOUT) $(KL_GATE_BIN) $(KL_GATE_TEST) $(KL_RUN_ARGS) +verilator+seed+$(KL_SEED) > $$log 2>&1 \
+		&& grep -q "^PASS" $$log; then \
+		grep -E "^(FIGURE|PASS)" $$log; echo "test-kite_lockstep-gate: PASS ($(PNR_NETLIST_kite_lockstep))"; \
+	else \
+		grep -E "^(FIGURE|FAIL)" $$log | head -n 20; \
+		echo "test-kite_lockstep-gate: FAIL (log: $$log)"; exit 1; \
+	fi
