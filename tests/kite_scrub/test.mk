@@ -1,6 +1,6 @@
 # kite_scrub: unit tests of the SECDED encoder and decoder, the block-level harness (four
-# parameter builds) and the test with the guard above the scrubber. Every build has the
-# block's bound checkers compiled in.
+# parameter builds) and the test with the guard above the scrubber. Every RTL build has the
+# block's bound checkers compiled in; the gate-level test at the end runs without them.
 KS_RTL_LIST := rtl/kite_scrub/kite_scrub.f
 KS_SVA_LIST := rtl/kite_scrub/sva/kite_scrub_sva.f
 KS_RTL = $(shell cat $(KS_RTL_LIST))
@@ -174,3 +174,37 @@ kite_scrub_COV_KNOWN = $(KS_KNOWN_ISSUES)
 # error (V3Localize) on the guard's checker kg_programmed_sva.sv under --coverage-expr.
 kite_scrub_COV_BINS = $(filter-out $(KS_DIR)/guard/Vks_guard_top,$(KS_BINS))
 kite_scrub_COV_KNOWN = $(KS_KNOWN_ISSUES)
+
+# Gate-level test: the routed netlist of pnr-kite_scrub in the block harness at the default
+# parameters (the flow's), with the kit's cell models and without the bound checkers (they bind
+# to RTL internals that synthesis removes); the harness drives and reads the ports only. One
+# test: random master traffic, register writes over APB, error injection, RAM flips, stuck
+# grants and resets in operation, compared with the model in every cycle. Random initial state
+# as in the block tests.
+kite_scrub_GATE_TEST := test-kite_scrub-gate
+KS_GATE_CASE := random_seeds
+KS_GATE_DIR = $(KS_DIR)/gate
+# The netlist's path, rewritten only when it changes, so that another netlist rebuilds the binary.
+.PHONY: ks-gate-netlist-path
+$(KS_GATE_DIR)/netlist.path: ks-gate-netlist-path
+	@mkdir -p $(KS_GATE_DIR)
+	@echo "$(abspath $(PNR_NETLIST_kite_scrub))" | cmp -s - $@ || echo "$(abspath $(PNR_NETLIST_kite_scrub))" > $@
+
+$(KS_GATE_DIR)/Vkite_scrub: $(KS_GATE_DIR)/netlist.path $(PNR_NETLIST_kite_scrub) $(KS_CPP) $(KS_HDRS)
+	@test -s $(PNR_CELL_MODELS)/sky130_fd_sc_hd.v || { echo "test-kite_scrub-gate: FAIL, no cell models in $(PNR_CELL_MODELS)"; exit 1; }
+	@mkdir -p $(KS_GATE_DIR)
+	$(VERILATOR) $(VL_SIM_FLAGS) $(KS_GATE_DIR) --top-module kite_scrub -o Vkite_scrub \
+		$(GATE_VL_FLAGS) $(GATE_CELL_FLAGS) $(GATE_CELL_SRCS) $(PNR_NETLIST_kite_scrub) $(KS_CPP) $(KS_CFLAGS)
+
+.PHONY: test-kite_scrub-gate
+test-kite_scrub-gate:
+	@test -s "$(PNR_NETLIST_kite_scrub)" || { echo "test-kite_scrub-gate: FAIL, no netlist $(PNR_NETLIST_kite_scrub)"; exit 1; }
+	@$(MAKE) --no-print-directory $(KS_GATE_DIR)/Vkite_scrub BUILD=$(BUILD) JOBS=$(JOBS) \
+		|| { echo "test-kite_scrub-gate: FAIL, the netlist's build failed"; exit 1; }
+	@$(KS_GATE_DIR)/Vkite_scrub --list | grep -qxF $(KS_GATE_CASE) || { echo "test-kite_scrub-gate: FAIL, no test $(KS_GATE_CASE)"; exit 1; }
+	@echo "test-kite_scrub-gate: $(KS_GATE_CASE) on $(PNR_NETLIST_kite_scrub)"
+	@$(KS_GATE_DIR)/Vkite_scrub $(KS_GATE_CASE) $(KS_RUN_ARGS) > $(KS_GATE_DIR)/$(KS_GATE_CASE).log 2>&1; status=$$?; \
+	grep -E "^(FIGURE|PASS)" $(KS_GATE_DIR)/$(KS_GATE_CASE).log; \
+	[ $$status = 0 ] && grep -qxE "PASS $(KS_GATE_CASE) \(.*\)" $(KS_GATE_DIR)/$(KS_GATE_CASE).log \
+		|| { tail -n 20 $(KS_GATE_DIR)/$(KS_GATE_CASE).log; echo "test-kite_scrub-gate: FAIL (log: $(KS_GATE_DIR)/$(KS_GATE_CASE).log)"; exit 1; }; \
+	echo "test-kite_scrub-gate: PASS"
