@@ -15,7 +15,7 @@
 #define KI_CASES_DIR "tests/cases"
 #endif
 
-#ifndef KI_MODEL_ONLY
+#ifdef KI_DESIGN_PROBE
 // The design's own line events of the cycle last clocked, handed over by the bound test
 // probe (tests/kite_irqmon/ki_probe.sv).
 #include "Vkite_irqmon__Dpi.h"
@@ -311,6 +311,10 @@ struct ApbOp {
 }  // namespace
 
 bool run_system(Bench& bench, const SystemConfig& config) {
+#ifndef KI_SYSTEM_RUNS
+    (void)config;
+    return bench.fail("system runs need the test probe, which this build leaves out");
+#else
     const KiParams& params = bench.params;
     std::mt19937_64 rng(config.seed);
     auto chance = [&](double probability) { return std::uniform_real_distribution<double>(0, 1)(rng) < probability; };
@@ -452,7 +456,7 @@ bool run_system(Bench& bench, const SystemConfig& config) {
             log.enabled = round[round_pos].data & line_mask;
             ++enable_writes;
         }
-#ifndef KI_MODEL_ONLY
+#ifdef KI_DESIGN_PROBE
         design_events.clear();
         design_latency_alarm = -1;
         design_unanswered_alarm = -1;
@@ -463,7 +467,7 @@ bool run_system(Bench& bench, const SystemConfig& config) {
             return bench.fail("model events" + describe(bench.model.events()) + ", event log" + describe(log.events));
         }
         events_checked += log.events.size();
-#ifndef KI_MODEL_ONLY
+#ifdef KI_DESIGN_PROBE
         // Every latency, wait and service time as the design's line monitors measured it.
         if (!same_events(design_events, log.events)) {
             return bench.fail("design events" + describe(design_events) + ", event log" + describe(log.events));
@@ -599,6 +603,7 @@ bool run_system(Bench& bench, const SystemConfig& config) {
         return bench.fail("no register read or event checked");
     }
     return true;
+#endif
 }
 
 }  // namespace ki

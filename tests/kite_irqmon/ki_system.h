@@ -7,6 +7,16 @@
 
 #include "ki_bench.h"
 
+// The system runs compare the design's line events, which the bound test probe hands over.
+// A gate-level build (KI_NO_PROBE) leaves the probe out: the line-monitor signals it binds to
+// do not survive synthesis, so that build has no system runs.
+#if defined(KI_MODEL_ONLY) || !defined(KI_NO_PROBE)
+#define KI_SYSTEM_RUNS 1
+#endif
+#if !defined(KI_MODEL_ONLY) && !defined(KI_NO_PROBE)
+#define KI_DESIGN_PROBE 1
+#endif
+
 namespace ki {
 
 struct SystemConfig {

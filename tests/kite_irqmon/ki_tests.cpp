@@ -1328,7 +1328,11 @@ struct TestCase {
 
 std::vector<TestCase> test_cases() {
     const KiParams params = build_params();
+#ifdef KI_SYSTEM_RUNS
     const bool plasma_vector = params.vector_addr == 15 && params.cnt_w >= 12;
+#else
+    const bool plasma_vector = false;   // the system runs need the test probe
+#endif
     const bool small = params.cnt_w <= 6;
     return {
         {"irq_reset_values", test_reset_values, true},

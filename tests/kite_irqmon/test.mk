@@ -113,3 +113,43 @@ test-kite_irqmon-params:
 # Sign-off: the builds whose runs count for coverage-<block>, and the known-issue runs left out.
 kite_irqmon_COV_BINS = $(KI_BINS)
 kite_irqmon_COV_KNOWN = $(KI_KNOWN_ISSUES)
+
+# Gate-level test: the routed netlist of pnr-kite_irqmon in the block harness at the default
+# parameters (the flow's), with the kit's cell models. The bound checkers and the test probe
+# bind to line-monitor signals that synthesis removes, so both stay out; KI_NO_PROBE builds the
+# harness without the probe's events and without the system runs, which need them. One test:
+# random levels on every line, random port traffic and vector fetches, random register traffic
+# and resets in operation, every output compared with the model in every cycle. Random initial
+# state as in the block tests.
+kite_irqmon_GATE_TEST := test-kite_irqmon-gate
+KI_GATE_CASE := irq_random_1
+KI_GATE_DIR = $(BUILD)/kite_irqmon/gate
+# Time limit of the one run on the netlist, in seconds; reaching it fails the test.
+KI_GATE_TIMEOUT := 3600
+# The netlist's path, rewritten only when it changes, so that another netlist rebuilds the binary.
+.PHONY: ki-gate-netlist-path
+$(KI_GATE_DIR)/netlist.path: ki-gate-netlist-path
+	@mkdir -p $(KI_GATE_DIR)
+	@echo "$(abspath $(PNR_NETLIST_kite_irqmon))" | cmp -s - $@ || echo "$(abspath $(PNR_NETLIST_kite_irqmon))" > $@
+
+$(KI_GATE_DIR)/Vkite_irqmon: $(KI_GATE_DIR)/netlist.path $(PNR_NETLIST_kite_irqmon) $(KI_CPP) $(KI_HDRS)
+	@test -s $(PNR_CELL_MODELS)/sky130_fd_sc_hd.v || { echo "test-kite_irqmon-gate: FAIL, no cell models in $(PNR_CELL_MODELS)"; exit 1; }
+	@mkdir -p $(KI_GATE_DIR)
+	$(VERILATOR) $(VL_SIM_FLAGS) $(KI_GATE_DIR) --top-module kite_irqmon -o Vkite_irqmon \
+		$(GATE_VL_FLAGS) $(GATE_CELL_FLAGS) $(GATE_CELL_SRCS) $(PNR_NETLIST_kite_irqmon) $(KI_CPP) \
+		$(KI_CFLAGS) -CFLAGS -DKI_NO_PROBE
+
+.PHONY: test-kite_irqmon-gate
+test-kite_irqmon-gate: $(KI_CASES)
+	@test -s "$(PNR_NETLIST_kite_irqmon)" || { echo "test-kite_irqmon-gate: FAIL, no netlist $(PNR_NETLIST_kite_irqmon)"; exit 1; }
+	@$(MAKE) --no-print-directory $(KI_GATE_DIR)/Vkite_irqmon BUILD=$(BUILD) JOBS=$(JOBS) \
+		|| { echo "test-kite_irqmon-gate: FAIL, the netlist's build failed"; exit 1; }
+	@$(KI_GATE_DIR)/Vkite_irqmon --list | grep -qxF $(KI_GATE_CASE) || { echo "test-kite_irqmon-gate: FAIL, no test $(KI_GATE_CASE)"; exit 1; }
+	@echo "test-kite_irqmon-gate: $(KI_GATE_CASE) on $(PNR_NETLIST_kite_irqmon)"
+	@timeout $(KI_GATE_TIMEOUT) $(KI_GATE_DIR)/Vkite_irqmon $(KI_GATE_CASE) $(KI_RUN_ARGS) > $(KI_GATE_DIR)/$(KI_GATE_CASE).log 2>&1; status=$$?; \
+	grep -E "^(FIGURE|PASS|FAIL)" $(KI_GATE_DIR)/$(KI_GATE_CASE).log; \
+	[ $$status = 124 ] && echo "test-kite_irqmon-gate: FAIL, time-out after $(KI_GATE_TIMEOUT) s"; \
+	[ $$status = 0 ] && grep -qxE "PASS $(KI_GATE_CASE) \(.*\)" $(KI_GATE_DIR)/$(KI_GATE_CASE).log \
+		&& ! grep -q "^FIGURE.* FAIL$$" $(KI_GATE_DIR)/$(KI_GATE_CASE).log \
+		|| { tail -n 20 $(KI_GATE_DIR)/$(KI_GATE_CASE).log; echo "test-kite_irqmon-gate: FAIL (log: $(KI_GATE_DIR)/$(KI_GATE_CASE).log)"; exit 1; }; \
+	echo "test-kite_irqmon-gate: PASS"
