@@ -2,7 +2,9 @@
 #include <memory>
 
 #include "Vkite_jtag.h"
+#ifndef JTAG_HARNESS_NO_PROBE
 #include "Vkite_jtag___024root.h"
+#endif
 #include "dut.h"
 #include "verilated.h"
 
@@ -70,7 +72,10 @@ public:
         return out;
     }
     void assertions(bool on) override { context_->assertOn(on); }
+#ifndef JTAG_HARNESS_NO_PROBE
     // The nets made readable by the build's configuration file (crossing_probe.vlt).
+    // A netlist build (JTAG_HARNESS_NO_PROBE) has no such nets: the default probe is
+    // not valid there, and a test that asks for the response hold check fails.
     CrossingProbe probe() override {
         const auto* root = top_->rootp;
         CrossingProbe nets;
@@ -86,6 +91,7 @@ public:
         nets.lost_sync = root->kite_jtag__DOT__u_sync_lost__DOT__sync_reg;
         return nets;
     }
+#endif
     PortIn port_in() override {
         PortIn in;
         in.grant = top_->m_dbg_grant;

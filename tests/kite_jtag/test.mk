@@ -138,3 +138,48 @@ test-kite_jtag-known: test-kite_jtag-bins
 # Sign-off: the builds whose runs count for coverage-<block>, and the known-issue runs left out.
 kite_jtag_COV_BINS = $(JTAG_BINS)
 kite_jtag_COV_KNOWN = $(JTAG_KNOWN_ISSUES)
+
+# Gate level: the routed netlist of pnr-kite_jtag in the block harness, with the kit's cell
+# models, random initial state, and neither the bound checkers nor the crossing probe (both
+# reach into RTL internals that synthesis removes; JTAG_HARNESS_NO_PROBE leaves the probe out).
+# One random run: every register and instruction, overruns, LOST answers, random port latency,
+# rst pulses, Test-Logic-Reset and TRST*, sys_status changes, at a random tck to clk ratio; the
+# model checks TDO on every tck edge and the master port on every clk edge.
+kite_jtag_GATE_TEST := test-kite_jtag-gate
+JTAG_GATE_TEST := random_ops_rand
+JTAG_GATE_TIMEOUT := 600
+JTAG_GATE_DIR = $(BUILD)/kite_jtag/gate
+JTAG_BIN_GATE = $(JTAG_GATE_DIR)/Vkite_jtag
+# Verilator 5.052 evaluates the kit's flop primitives as blocking updates; even with
+# $(GATE_VL_FLAGS) its gate optimization lets a flop read the new output of the flop that
+# feeds it at the same edge, so a synchronizer's two stages move in one edge (seen on a chain
+# of two dfxtp, dfrtp or dfstp cells on its own). Without that optimization each stage keeps
+# its own input and the chain shifts one stage an edge.
+JTAG_GATE_VFLAGS := -fno-gate
+# The netlist's path, rewritten when it changes, so that another netlist rebuilds the binary.
+JTAG_GATE_STAMP = $(JTAG_GATE_DIR)/netlist.txt
+
+$(JTAG_BIN_GATE): $(JTAG_GATE_STAMP) $(PNR_NETLIST_kite_jtag) $(JTAG_BLOCK_CPP) $(wildcard $(JTAG_TB)/*.h) \
+		$(JTAG_TB)/test.mk
+	$(VERILATOR) $(VL_SIM_FLAGS) $(dir $@) --top-module kite_jtag -o Vkite_jtag $(GATE_VL_FLAGS) \
+		$(JTAG_GATE_VFLAGS) $(GATE_CELL_FLAGS) $(GATE_CELL_SRCS) $(PNR_NETLIST_kite_jtag) $(JTAG_BLOCK_CPP) $(JTAG_CFLAGS) \
+		-CFLAGS -DJTAG_HARNESS_NO_PROBE
+
+.PHONY: test-kite_jtag-gate
+test-kite_jtag-gate:
+	@test -s $(PNR_NETLIST_kite_jtag) || { echo "test-kite_jtag-gate: FAIL, no netlist $(PNR_NETLIST_kite_jtag)"; exit 1; }
+	@for file in $(GATE_CELL_SRCS); do \
+		test -s $$file || { echo "test-kite_jtag-gate: FAIL, no cell models $$file"; exit 1; }; done
+	@mkdir -p $(JTAG_GATE_DIR)
+	@echo $(abspath $(PNR_NETLIST_kite_jtag)) | cmp -s - $(JTAG_GATE_STAMP) || \
+		echo $(abspath $(PNR_NETLIST_kite_jtag)) > $(JTAG_GATE_STAMP)
+	@$(MAKE) --no-print-directory $(JTAG_BIN_GATE) || { echo "test-kite_jtag-gate: FAIL, build"; exit 1; }
+	@$(JTAG_BIN_GATE) --list | grep -qxF $(JTAG_GATE_TEST) || { echo "test-kite_jtag-gate: FAIL, no test $(JTAG_GATE_TEST)"; exit 1; }
+	@echo "test-kite_jtag-gate: $(JTAG_GATE_TEST) on $(PNR_NETLIST_kite_jtag)"
+	@start=$$(date +%s); \
+	if timeout $(JTAG_GATE_TIMEOUT) $(JTAG_BIN_GATE) $(JTAG_GATE_TEST) $(JTAG_RUN_ARGS) > $(JTAG_GATE_DIR)/$(JTAG_GATE_TEST).log 2>&1 \
+		&& grep -qxF "PASS $(JTAG_GATE_TEST)" $(JTAG_GATE_DIR)/$(JTAG_GATE_TEST).log; then \
+		grep -E '^(FIGURE|PASS)|tck cycles' $(JTAG_GATE_DIR)/$(JTAG_GATE_TEST).log; \
+		echo "test-kite_jtag-gate: PASS, $$(( $$(date +%s) - start )) s"; \
+	else tail -n 15 $(JTAG_GATE_DIR)/$(JTAG_GATE_TEST).log; \
+		echo "test-kite_jtag-gate: FAIL (log: $(JTAG_GATE_DIR)/$(JTAG_GATE_TEST).log)"; exit 1; fi
