@@ -18,8 +18,11 @@ GATE_CELL_FLAGS := -DFUNCTIONAL -DUNIT_DELAY=
 # Verilator turns the kit's sequential primitives into blocking updates; once it
 # inlines the cells into one clocked block they race (an enable flop takes its
 # neighbour's new value at the same edge, so a shift chain skips stages and trace
-# timestamps come out one cycle late). Kept as separate modules they do not.
-GATE_VL_FLAGS := --timing -fno-inline -Wno-lint -Wno-style -Wno-UNOPTFLAT -Wno-TIMESCALEMOD
+# timestamps come out one cycle late). Kept as separate modules they do not, but
+# Verilator's gate optimization can still let a flop read the new output of the
+# flop that feeds it at the same edge (a two-flop synchronizer of dfxtp, dfrtp or
+# dfstp cells then moves both stages at once), so it is off too.
+GATE_VL_FLAGS := --timing -fno-inline -fno-gate -Wno-lint -Wno-style -Wno-UNOPTFLAT -Wno-TIMESCALEMOD
 
 .PHONY: pnr pnr-flow pnr-check pnr-gate-top pnr-gate-x
 pnr:
