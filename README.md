@@ -155,7 +155,7 @@ joins them with it. Release 1.0 of each adds:
 
 | block | specification (in `doc/`) | what it does |
 |---|---|---|
-| `kite_scrub` | *kite-scrub memory scrubber: specification* | sits between the guard's memory port and four 13-bit RAM banks: SECDED (13,8) per byte lane with zero added cycles, a scrub engine that steals idle cycles (forced after a programmable starvation time), write-back of corrected lanes, an init engine, APB registers and two interrupts |
+| `kite_scrub` | *kite-scrub memory scrubber: specification* | sits between the guard's memory port and four 13-bit RAM banks: SECDED (13,8) per byte lane with zero added cycles, a scrub engine that steals idle cycles (forced after a programmable starvation time), write-back of corrected lanes, an init engine, APB registers and three interrupts |
 | `kite_jtag` | *kite-jtag JTAG loader: specification* | an IEEE 1149.1 debug TAP (not a boundary-scan TAP) whose ACCESS, STREAM and STATUS registers drive the guard's bring-up port across a four-phase handshake between TCK and `clk`; TRST* is the project's one asynchronous reset |
 | `kite_lockstep` | *kite-lockstep lockstep comparator: specification* | delays a primary core's inputs by `DELAY` (0 to 3) cycles for a shadow core and compares the two cores' qualified outputs, with a first-mismatch record, a saturating count and a self-test, over APB |
 | `kite_irqmon` | *kite-irqmon interrupt-latency monitor: specification* | watches the core's memory port and interrupt lines: per-line latency to the vector fetch and service time, withdrawn and unanswered counts, statistics, an eight-bin histogram and an alarm, over APB |
