@@ -67,7 +67,6 @@ module kg_dbg_port_sva #(
   logic [2:0] class_code;
   logic class_window_write;
 
-  localparam integer WBW = RAM_BYTES_LOG2 - 1;
   logic [1:0] decide_kind;
   logic [1:0] decide_resp;
   logic model_grant;
@@ -77,23 +76,8 @@ module kg_dbg_port_sva #(
     accept = s_dbg_req && s_dbg_grant;
     model_grant = !slot_full_reg && !dphase_reg;
     // Classifier model, evaluated with the protection state of the accept cycle.
-    class_window_write = kg_window_write(
-      30'(s_dbg_addr),
-      s_dbg_we,
-      win_enable[0],
-      30'(win_base[0+:WBW]),
-      30'(win_limit[0+:WBW]),
-      ADDR_W,
-      RAM_BYTES_LOG2
-    ) || kg_window_write(
-      30'(s_dbg_addr),
-      s_dbg_we,
-      win_enable[1],
-      30'(win_base[WBW+:WBW]),
-      30'(win_limit[WBW+:WBW]),
-      ADDR_W,
-      RAM_BYTES_LOG2
-    );
+    class_window_write = kg_windows_write(30'(s_dbg_addr), s_dbg_we, win_enable, 64'(win_base),
+                                          64'(win_limit), ADDR_W, RAM_BYTES_LOG2);
     class_code = kg_check_code_win(
       30'(s_dbg_addr),
       s_dbg_we,

@@ -124,22 +124,8 @@ module kg_formal_twins_sva #(
   localparam integer WBW = RAM_BYTES_LOG2 - 1;
   // A bring-up write into an enabled window is refused at accept, like a protected one.
   logic dbg_window_write;
-  assign dbg_window_write = kg_window_write(
-      30'(s_dbg_addr),
-      s_dbg_we,
-      win_enable[0],
-      30'(win_base[0+:WBW]),
-      30'(win_limit[0+:WBW]),
-      ADDR_W,
-      RAM_BYTES_LOG2
-  ) || kg_window_write(
-      30'(s_dbg_addr),
-      s_dbg_we,
-      win_enable[1],
-      30'(win_base[WBW+:WBW]),
-      30'(win_limit[WBW+:WBW]),
-      ADDR_W,
-      RAM_BYTES_LOG2
+  assign dbg_window_write = kg_windows_write(
+      30'(s_dbg_addr), s_dbg_we, win_enable, 64'(win_base), 64'(win_limit), ADDR_W, RAM_BYTES_LOG2
   );
 
   always_comb begin

@@ -126,17 +126,8 @@ module kg_programmed_sva #(
   function automatic logic window_write(input logic [ADDR_W-1:0] addr, input logic [3:0] enables,
                                         input logic [1:0] enable, input logic [2*WBW-1:0] base,
                                         input logic [2*WBW-1:0] limit);
-    window_write = kg_window_write(
-        30'(addr), enables, enable[0], 30'(base[0+:WBW]), 30'(limit[0+:WBW]), ADDR_W, RAM_BYTES_LOG2
-    ) || kg_window_write(
-        30'(addr),
-        enables,
-        enable[1],
-        30'(base[WBW+:WBW]),
-        30'(limit[WBW+:WBW]),
-        ADDR_W,
-        RAM_BYTES_LOG2
-    );
+    window_write =
+        kg_windows_write(30'(addr), enables, enable, 64'(base), 64'(limit), ADDR_W, RAM_BYTES_LOG2);
   endfunction
 
   function automatic logic watch_match(input integer point, input logic [95:0] rec);

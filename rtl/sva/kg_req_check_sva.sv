@@ -46,8 +46,6 @@ module kg_req_check_sva #(
   logic [2:0] held_code_reg;
   logic model_window_write;
 
-  localparam integer WBW = RAM_BYTES_LOG2 - 1;
-
   logic model_alias;
   logic model_protected;
   logic [2:0] model_class_code;
@@ -63,20 +61,12 @@ module kg_req_check_sva #(
     model_alias = kg_alias(30'(s_core_addr_next), ADDR_W, RAM_BYTES_LOG2);
     model_protected = kg_protected_hit(30'(s_core_addr_next), s_core_we_next, protect_armed, ADDR_W,
                                        RAM_BYTES_LOG2, PROTECT_TOP);
-    model_window_write = kg_window_write(
+    model_window_write = kg_windows_write(
       30'(s_core_addr_next),
       s_core_we_next,
-      win_enable[0],
-      30'(win_base[0+:WBW]),
-      30'(win_limit[0+:WBW]),
-      ADDR_W,
-      RAM_BYTES_LOG2
-    ) || kg_window_write(
-      30'(s_core_addr_next),
-      s_core_we_next,
-      win_enable[1],
-      30'(win_base[WBW+:WBW]),
-      30'(win_limit[WBW+:WBW]),
+      win_enable,
+      64'(win_base),
+      64'(win_limit),
       ADDR_W,
       RAM_BYTES_LOG2
     );

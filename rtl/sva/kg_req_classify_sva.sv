@@ -27,28 +27,11 @@ module kg_req_classify_sva #(
   logic [2:0] model_code;
   logic model_window_write;
 
-  localparam integer WBW = RAM_BYTES_LOG2 - 1;
-
   always_comb begin
     model_in_ram = kg_in_ram(30'(addr), ADDR_W);
     model_in_regs = kg_in_regs(30'(addr), ADDR_W);
-    model_window_write = kg_window_write(
-      30'(addr),
-      we,
-      win_enable[0],
-      30'(win_base[0+:WBW]),
-      30'(win_limit[0+:WBW]),
-      ADDR_W,
-      RAM_BYTES_LOG2
-    ) || kg_window_write(
-      30'(addr),
-      we,
-      win_enable[1],
-      30'(win_base[WBW+:WBW]),
-      30'(win_limit[WBW+:WBW]),
-      ADDR_W,
-      RAM_BYTES_LOG2
-    );
+    model_window_write = kg_windows_write(30'(addr), we, win_enable, 64'(win_base), 64'(win_limit),
+                                          ADDR_W, RAM_BYTES_LOG2);
     model_code = kg_check_code_win(30'(addr), we, protect_armed, model_window_write, ADDR_W,
                                    RAM_BYTES_LOG2, PROTECT_TOP);
   end

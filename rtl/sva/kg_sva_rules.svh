@@ -79,6 +79,33 @@ function automatic logic kg_window_write(input logic [29:0] word_addr, input log
       (word_index >= base) && (word_index < limit);
 endfunction
 
+// A write into either write-protect window. The window bounds come as the guard carries them,
+// window n's in bits [n*WBW +: WBW] with WBW = ram_bytes_log2 - 1, zero-extended to 64 bits.
+function automatic logic kg_windows_write(input logic [29:0] word_addr, input logic [3:0] enables,
+                                          input logic [1:0] enable, input logic [63:0] base,
+                                          input logic [63:0] limit, input integer addr_w,
+                                          input integer ram_bytes_log2);
+  logic [63:0] bound_mask;
+  bound_mask = (64'd1 << (ram_bytes_log2 - 1)) - 64'd1;
+  kg_windows_write = kg_window_write(
+      word_addr,
+      enables,
+      enable[0],
+      30'(base & bound_mask),
+      30'(limit & bound_mask),
+      addr_w,
+      ram_bytes_log2
+  ) || kg_window_write(
+      word_addr,
+      enables,
+      enable[1],
+      30'((base >> (ram_bytes_log2 - 1)) & bound_mask),
+      30'((limit >> (ram_bytes_log2 - 1)) & bound_mask),
+      addr_w,
+      ram_bytes_log2
+  );
+endfunction
+
 // The check code with the windows: a window write is PROTECTED, after ILLEGAL_BE and ALIAS.
 function automatic logic [2:0] kg_check_code_win(
     input logic [29:0] word_addr, input logic [3:0] enables, input logic armed,

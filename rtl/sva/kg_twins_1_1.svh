@@ -30,9 +30,8 @@ logic twin_limit_legal;
 function automatic logic twin_window_hit(input logic [ADDR_W-1:0] addr, input logic [3:0] we,
                                          input logic [1:0] enable, input logic [2*WBW-1:0] base,
                                          input logic [2*WBW-1:0] limit);
-  twin_window_hit = kg_window_write(30'(addr), we, enable[0], 30'(base[0+:WBW]), 30'(limit[0+:WBW]),
-                                    ADDR_W, RAM_BYTES_LOG2) || kg_window_write(
-      30'(addr), we, enable[1], 30'(base[WBW+:WBW]), 30'(limit[WBW+:WBW]), ADDR_W, RAM_BYTES_LOG2);
+  twin_window_hit =
+      kg_windows_write(30'(addr), we, enable, 64'(base), 64'(limit), ADDR_W, RAM_BYTES_LOG2);
 endfunction
 
 always_comb begin
