@@ -45,18 +45,37 @@ foreach clock [all_clocks] {
   foreach source [get_property $clock sources] { lappend clock_ports [get_full_name $source] }
 }
 
-# Every port but a clock carries a delay; the guard's boot_done also has its false path.
-set sdc_text [read [open $::env(KG_SDC)]]
-set missing {}
+# Every port but a clock carries a maximum and a minimum delay, for setup and for
+# hold; a delay line with neither -max nor -min sets both. The guard's boot_done
+# also has its false path.
+set sdc_lines [split [read [open $::env(KG_SDC)]] "\n"]
+set missing_max {}
+set missing_min {}
 foreach bterm [[ord::get_db_block] getBTerms] {
   set name [$bterm getName]
   if {[lsearch -exact $clock_ports $name] >= 0 || [$bterm getSigType] in {POWER GROUND}} { continue }
   set kind [expr {[$bterm getIoType] eq "INPUT" ? "input" : "output"}]
-  set pattern "set_${kind}_delay \[^\n\]*\\\[get_ports \\{[string map {[ \\[ ] \\]} $name]\\}\\\]"
-  if {![regexp $pattern $sdc_text]} { lappend missing $name }
+  set port_pattern "\\\[get_ports \\{[string map {[ \\[ ] \\]} $name]\\}\\\]"
+  set has_max 0
+  set has_min 0
+  foreach line $sdc_lines {
+    if {![string match "set_${kind}_delay *" $line] || ![regexp $port_pattern $line]} { continue }
+    if {![regexp { -min( |$)} $line]} { set has_max 1 }
+    if {![regexp { -max( |$)} $line]} { set has_min 1 }
+  }
+  if {!$has_max} { lappend missing_max $name }
+  if {!$has_min} { lappend missing_min $name }
 }
-figure "ports without a delay" [llength $missing] 0 [expr {[llength $missing] == 0}]
-if {[llength $missing]} { puts "PORTS $missing" }
+figure "ports without a maximum delay" [llength $missing_max] 0 [expr {[llength $missing_max] == 0}]
+if {[llength $missing_max]} { puts "PORTS without a maximum delay: $missing_max" }
+figure "ports without a minimum delay" [llength $missing_min] 0 [expr {[llength $missing_min] == 0}]
+if {[llength $missing_min]} { puts "PORTS without a minimum delay: $missing_min" }
+
+# From the data inputs only: a clock input starts no port path.
+set data_inputs {}
+foreach port [all_inputs] {
+  if {[lsearch -exact $clock_ports [get_full_name $port]] < 0} { lappend data_inputs $port }
+}
 
 foreach corner {slow fast} {
   foreach check {max min} name {setup hold} {
@@ -67,12 +86,25 @@ foreach corner {slow fast} {
       report_checks -path_delay $check -corner $corner -format full
     }
   }
-  # Feed-through (the guard's core path): input delay plus output delay leave the
-  # specification's 8 ns. From the data inputs only: a clock input starts no such path.
-  set data_inputs {}
-  foreach port [all_inputs] {
-    if {[lsearch -exact $clock_ports [get_full_name $port]] < 0} { lappend data_inputs $port }
+  # The worst hold slack above covers every path; the port paths' own worst, from
+  # the inputs' and to the outputs' minimum delays, show that they were timed.
+  foreach side {from to} ports [list $data_inputs [all_outputs]] label {"from inputs" "to outputs"} {
+    set hold_paths [find_timing_paths -$side $ports -path_delay min -corner $corner]
+    if {[llength $hold_paths] == 0} {
+      figure "hold paths $label found $corner" 0 1 0
+      continue
+    }
+    set slack [[lindex $hold_paths 0] slack]
+    if {$slack eq "INF" || $slack > 1e30} {
+      figure "hold worst slack $label $corner" unconstrained ">= 0, constrained" 0
+      continue
+    }
+    set slack_ns [expr {$slack * 1e9}]
+    figure "hold worst slack $label $corner ns" [format %.3f $slack_ns] ">= 0" [expr {$slack_ns >= 0}]
+    puts "PATH hold $label $corner ends at [get_full_name [[lindex $hold_paths 0] pin]]"
   }
+  # Feed-through (the guard's core path): input delay plus output delay leave the
+  # specification's 8 ns.
   set core_paths [find_timing_paths -from $data_inputs -to [all_outputs] -path_delay max -corner $corner]
   if {[llength $core_paths] == 0} {
     if {$guard} {

@@ -9,12 +9,23 @@ create_clock -name tck -period 80.0 [get_ports tck]
 # bound below.
 set clk_inputs [get_ports {rst m_dbg_grant m_dbg_rvalid m_dbg_rdata* m_dbg_rresp* sys_status*}]
 set clk_outputs [get_ports {m_dbg_req m_dbg_addr* m_dbg_we* m_dbg_wdata* busy core_rst_req}]
-set_input_delay 6.0 -clock clk $clk_inputs
-set_output_delay 6.0 -clock clk $clk_outputs
+set_input_delay -max 6.0 -clock clk $clk_inputs
+set_output_delay -max 6.0 -clock clk $clk_outputs
+# Hold: the drivers and receivers of the clk-side ports are flops of clk. An
+# input may change right at the edge (minimum 0 ns, the driver's clock-to-q not
+# counted), and an output must stay until the receiving flop's hold time after
+# it: a sky130hd dfxtp's hold is at most 0.05 ns at a short route's slews at
+# either corner, taken as 0.1 ns.
+set_input_delay -min 0.0 -clock clk $clk_inputs
+set_output_delay -min -0.1 -clock clk $clk_outputs
 # tck-side ports: the probe drives tms and tdi on the falling edge and samples
 # tdo on the rising edge; half of each half period is the cable's and probe's.
-set_input_delay 20.0 -clock tck -clock_fall [get_ports {tms tdi}]
-set_output_delay 20.0 -clock tck [get_ports {tdo tdo_oe}]
+# For hold, tms and tdi may change right at the falling edge, and tdo must stay
+# until the probe's hold time (taken as the clk side's 0.1 ns) after the rising one.
+set_input_delay -max 20.0 -clock tck -clock_fall [get_ports {tms tdi}]
+set_input_delay -min 0.0 -clock tck -clock_fall [get_ports {tms tdi}]
+set_output_delay -max 20.0 -clock tck [get_ports {tdo tdo_oe}]
+set_output_delay -min -0.1 -clock tck [get_ports {tdo tdo_oe}]
 # TRST* asserts asynchronously; its release is retimed by the reset synchronizer.
 set_input_delay 0.0 -clock tck [get_ports trst_n]
 set_false_path -from [get_ports trst_n]

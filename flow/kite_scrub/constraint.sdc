@@ -5,8 +5,17 @@ set clk_period 20.0
 set io_delay 6.0
 create_clock -name clk -period $clk_period [get_ports clk]
 set non_clock_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
-set_input_delay $io_delay -clock clk $non_clock_inputs
-set_output_delay $io_delay -clock clk [all_outputs]
+# Hold: every driver and receiver of these ports is a flop of this clock. An
+# input may change right at the edge (minimum 0 ns, the driver's clock-to-q not
+# counted), and an output must stay until the receiving flop's hold time after
+# it: a sky130hd dfxtp's hold is at most 0.05 ns at a short route's slews at
+# either corner, taken as 0.1 ns.
+set input_min_delay 0.0
+set output_min_delay -0.1
+set_input_delay -max $io_delay -clock clk $non_clock_inputs
+set_input_delay -min $input_min_delay -clock clk $non_clock_inputs
+set_output_delay -max $io_delay -clock clk [all_outputs]
+set_output_delay -min $output_min_delay -clock clk [all_outputs]
 
 # Environment. The master and the RAM banks are standard-cell logic of the
 # same library: a small buffer drives each input, so input slew and the input
