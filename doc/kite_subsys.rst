@@ -57,7 +57,9 @@ unit                role
 ``kss_regs``        one module for the ID and configuration registers, the Plasma
                     interrupt controller with the core's interrupt flop, the bus-error
                     record and the system status word (APB slot 3)
-``kss_reset``       the core's reset flop
+``kss_reset``       the core's reset flop, raised at an access boundary, and the masters'
+                    hold: the core's request to the guard while it is held, the
+                    loader's request and grant while the RAM init runs
 ``kss_mon_pipe``    one register stage between the core port (and the masked interrupt
                     lines) and kite_irqmon
 ``kite_subsys``     parameters and their checks, the five blocks, the five units
@@ -91,8 +93,8 @@ parameter           default  legal range   meaning
 Fixed inside: the guard's ``TRACE_DEPTH`` 32, the scrubber's ``INIT_ON_RESET``
 1 (the RAM powers up with random check bits), the loader's ``ADDR_W`` 30 and
 ``SYS_STATUS_W`` 4, the lockstep ``IN_W`` 35, the monitor's ``VECTOR_ADDR`` 15
-(byte 0x3C, the Plasma interrupt vector) and ``IRQ_W`` (section "Registers and interrupt
-controller").
+(byte 0x3C, the Plasma interrupt vector), the monitor's ``CNT_W`` 16 and ``IRQ_W`` (section
+"Registers and interrupt controller").
 
 A parameter outside its range stops elaboration. ``kite_subsys`` checks its own
 rules by instantiating a module that does not exist, named after the broken
@@ -327,20 +329,33 @@ ACCESS   still requested,        ``PSEL``, ``PENABLE`` high                     
 ACCESS   still requested,        as above; grant; read data registered (zero for a     IDLE
          ``PREADY`` high         write or with ``PSLVERR``); ``PSLVERR`` is a bus
                                  error (kind PSLVERR)
-ACCESS   aborted; or moved on    ``PSEL`` and ``PENABLE`` low: the transfer ends, no   IDLE
-         slot 4                  grant, no bus error
-ACCESS   moved, slots 0..3       ``PSEL``, ``PENABLE`` high: the block's completer     IDLE
-                                 answers (its ``PREADY`` is high); no grant, no bus
-                                 error, read data zero: the result is discarded
+ACCESS   slot 4: aborted or      ``PSEL`` and ``PENABLE`` low: the transfer ends, no   IDLE
+         moved                   grant, no bus error
+ACCESS   slots 0..3: a write     ``PSEL`` and ``PENABLE`` low: the aborted write        IDLE
+         aborted                 reaches no register; no grant, no bus error
+ACCESS   slots 0..3: not still   ``PSEL``, ``PENABLE`` high: the block's completer     IDLE
+         requested, not an       answers (its ``PREADY`` is high); no grant, no bus
+         aborted write           error, read data zero: the result is discarded
 ERROR    still requested         grant; read data zero; bus error (kind UNMAPPED or    IDLE
                                  SUBWORD)
 ERROR    not still requested     nothing                                               IDLE
 =======  ======================  ====================================================  ==========
 
+*Aborted write* means the transfer is a write, ``m_mem_req`` is low and the
+core's request at the guard is high: the guard's abort, which completes the
+core with ``m_mem_req`` low. Only the core reaches the bridge (the guard's
+bring-up windows are its RAM and its own registers), and the guard forwards the
+core's request whenever the core owns the port, so with the core still
+requesting, a low ``m_mem_req`` is the abort; with the core's request low it
+is a core that dropped its paused request (a hold break).
+
 So ``PSEL`` and ``PENABLE`` are the registered phase qualified in the same
-cycle by one gate: for slots 0..3 by ``m_mem_req``, for slot 4 by *still
-requested*: ``PSEL = (SETUP | ACCESS) & on``, ``PENABLE = ACCESS & on``, with
-``on = m_mem_req`` (slots 0..3) or ``m_mem_req & bridge_hit`` (slot 4).
+cycle: ``PSEL = (SETUP | ACCESS) & on``, ``PENABLE = ACCESS & on``. In SETUP
+``on`` is ``m_mem_req`` (slots 0..3) or *still requested* (slot 4). In ACCESS
+``on`` is *still requested* for slot 4, and for slots 0..3 it is high unless
+the transfer is an aborted write, so that every SETUP of the blocks'
+completers is followed by its ACCESS whatever becomes of the port's request (a
+hold break, a moved request granted elsewhere, an idle port).
 ``PADDR``, ``PWRITE`` and ``PWDATA`` are the captured registers. The bridge's
 grant output is ``ACCESS & on & PREADY | ERROR``; the decode takes it only
 with the bridge request (``m_mem_grant`` term ``bridge request & grant``), so
@@ -359,8 +374,13 @@ Rules:
 * Guard limit. The guard's TIMEOUT must be at least 3 (the subsystem's
   parameter check). The guard's run-time limit can be set as low as 2; with
   limit 2 every APB access is aborted in its ACCESS cycle (the grant would
-  come in cycle 2, the abort cycle), and the blocks' completers then see a
-  SETUP without its ACCESS. Software keeps the limit at 3 or more.
+  come in cycle 2, the abort cycle): a read of slots 0..3 still runs its
+  ACCESS (a register read changes nothing) and its result is discarded, but a
+  write's ACCESS is not sent, so the block's completer sees a SETUP without
+  its ACCESS and the aborted write reaches no register. Software keeps the
+  limit at 3 or more. At 3 or more an abort never meets a write's ACCESS: a
+  write's ACCESS is its cycle 2, and a request that a hold break moved into
+  the window, the one kind that inherits an older watchdog count, is a read.
 * Sub-word writes. APB3 has no write strobes, so a write with enables other
   than ``1111`` (a byte or halfword store that the guard passed as legal) is
   not sent: it completes as a bus error of kind SUBWORD, the write is ignored
@@ -374,8 +394,9 @@ Rules:
   the abort cycle): ``PSEL`` and ``PENABLE`` are low in that same cycle, the
   bridge is idle in the next, nothing is granted and no bus error is recorded.
   A completer therefore never sees a cycle with ``PSEL``, ``PENABLE`` and
-  ``PREADY`` high for an aborted request, so by APB3 no transfer took place:
-  an aborted write reaches no register, as in the guard's abort rule.
+  ``PREADY`` high for an aborted write (nor, on slot 4, for any aborted
+  request), so by APB3 no transfer took place: an aborted write reaches no
+  register, as in the guard's abort rule.
   "Completed and its result discarded" was not chosen for the abort: a
   completer that holds ``PREADY`` low never completes, so the bridge would
   stay busy after the abort and every later APB access would time out behind
@@ -383,18 +404,22 @@ Rules:
   before ``PREADY`` as the end of the transfer, without performing it. The
   blocks' completers (slots 0..3) answer in the ACCESS cycle (cycle 2),
   earlier than any abort at a limit of 3 or more, so an abort reaches one of
-  their transfers only at limit 2 or after a hold break has restarted it (the
-  changed request inherits the guard's watchdog count); that completer then
-  sees a SETUP without its ACCESS and performs nothing (the blocks act only
-  in ACCESS).
+  their transfers only at limit 2 or after a hold break has moved a read into
+  the window with an inherited watchdog count (guard limit, above).
 * Hold break. A changed request that stays in the bridge's window keeps the
   transfer in flight (captured address, direction and data); its completion
   grants the changed request with that transfer's read data (zero for a
   write). One that leaves the window ends slot 4's transfer as on an abort;
   a transfer of slots 0..3 runs its SETUP and ACCESS and its result is
   discarded (the blocks' completers keep the APB3 sequence, and their
-  one-cycle ACCESS leaves nothing in flight). One that leaves the window in
-  the capture cycle has no transfer. The guard flags PROTOCOL in every case.
+  one-cycle ACCESS leaves nothing in flight), also when the moved request is
+  granted elsewhere in the SETUP cycle and the port is idle or elsewhere in
+  the ACCESS cycle, and when the core drops its paused request in the ACCESS
+  cycle. One that leaves the window in the capture cycle
+  has no transfer. The guard flags PROTOCOL in every case.
+* The subsystem itself never withdraws a core request: the core's reset waits
+  for a paused access to end (section "Core reset"), so a core reset cannot
+  cut an APB transfer.
 * One transfer per request: a request has exactly one SETUP, in the cycle
   after its first cycle with the bridge idle.
 
@@ -528,16 +553,66 @@ in *t+2*.
 Core reset (``kss_reset``)
 ==========================
 
-``core_rst`` is a flop: in cycle *t+1* it is
-``rst | core_rst_req | ~init_done`` of cycle *t* (latency one cycle, both
-ways). ``core_rst_req`` is kite_jtag's registered request in the ``clk``
-domain; ``init_done`` is kite_scrub's.
+``core_rst`` is a flop. A reset is *due* in a cycle in which ``core_rst_req |
+~init_done`` is high (``core_rst_req`` is kite_jtag's registered request in the
+``clk`` domain, ``init_done`` kite_scrub's flop). The core's reset rises only
+at an access boundary of the core port, so that the guard never sees the held
+core break its hold rule (*kite-guard memory-port guard: specification*,
+section "Core port"):
+
+=====================  ===================================================  ===========
+``core_rst`` in *t*    condition in *t*                                     in *t+1*
+=====================  ===================================================  ===========
+any                    ``rst``                                              high
+high                   a reset due                                          high
+high                   no reset due                                         low
+low                    a reset due, the core not paused at the guard        high
+low                    a reset due, the core paused at the guard            low
+low                    no reset due                                         low
+=====================  ===================================================  ===========
+
+*Paused at the guard* is the guard's own pause: the core's request as the
+guard receives it, un-granted. A reset due while the core's access is paused
+therefore waits until that access is granted, or aborted by the guard at its
+limit, and ``core_rst`` rises in the cycle after; the access ends as it would
+without the reset (a write is performed, a read's data is returned in the data
+phase, which the core may ignore). Otherwise the latency is one cycle, both
+ways.
+
+The masters' hold. A core held in reset may keep requesting (a Plasma-class
+core ties ``s_core_req`` high), and a request to the RAM during the init would
+be paused for the whole init, longer than any legal TIMEOUT, and aborted by
+the guard. So ``kss_reset`` holds the masters' requests, not only the core:
+
+=========================  =====================================================
+guard input                value
+=========================  =====================================================
+core ``s_core_req``        ``s_core_req & ~core_rst & init_done``
+bring-up ``s_dbg_req``     the loader's ``m_dbg_req & init_done``
+=========================  =====================================================
+
+and the loader's ``m_dbg_grant`` is the guard's ``s_dbg_grant & init_done``
+(the guard's grant comes from its empty slot, not from the request). The
+core's ``s_core_pause`` is ``s_core_req & ~s_core_grant`` with the core's own
+request, so a held core sees its request paused, never granted. The gate needs
+no state of its own: ``init_done`` falls only with ``rst`` or at the edge that
+ends the core's own granted write of kite_scrub CTRL.INIT (the loader cannot
+reach the APB window), so it never falls while the core is paused at the
+guard, and ``core_rst`` rises only at a boundary by the table above.
 
 * The core is held while kite_scrub's init runs: init pauses every master
-  request for the whole init (2,048 cycles at the defaults), longer than any
-  legal TIMEOUT, so a core left running would have its fetches aborted by the
-  guard and execute zeros. An init started by software (kite_scrub CTRL.INIT)
-  resets the core too: the init erases the RAM the core runs from.
+  request for the whole init (2,048 cycles at the defaults). An init started
+  by software (kite_scrub CTRL.INIT) resets the core too: the init erases the
+  RAM the core runs from. The core's next request, in the cycle after its
+  CTRL write, is not passed to the guard (``init_done`` is low), and
+  ``core_rst`` rises one cycle later.
+* A loader access presented during the init waits: the guard does not see the
+  request, the loader sees no grant, and the access is accepted in the first
+  cycle with ``init_done`` high and then performed. A loader access that the
+  guard accepted before a software init started, and that is still waiting
+  for the port when the init takes the RAM, is paused by the init and aborted
+  by the guard at its limit (response TIMEOUT, a TIMEOUT fault): software that
+  starts an init while a host is loading RAM races the host.
 * The loader's request survives the reset it causes: ``core_rst`` resets only
   the core (and through the lockstep bundle its shadow); the guard, the
   scrubber, the loader and the monitors keep running, so a loader writes RAM
@@ -546,7 +621,8 @@ domain; ``init_done`` is kite_scrub's.
 * After a system reset with a zero-wait RAM: ``rst`` falls at cycle 0 (first
   cycle low); init writes words 0 .. N-1 in cycles 0 .. N-1 (``N = 2^AW``);
   ``init_done`` is high from cycle N; ``core_rst`` falls at cycle N+1 unless
-  the loader requests it.
+  the loader requests it, and the guard sees the core's request from cycle
+  N+1.
 
 ::
 
@@ -555,6 +631,17 @@ domain; ``init_done`` is kite_scrub's.
    init_done     _______________________________/^^^^^^^^^^^
    core_rst_req  ___________________________________________
    core_rst      ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^\_____
+
+Loader's core-reset request while the core reads the system port with three
+wait states (the request in the ``clk`` domain rises in cycle 1)::
+
+   cycle          0      1      2      3      4      5
+   s_core_req    _/^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^  (held core keeps requesting)
+   m_sys_req     _/^^^^^^^^^^^^^^^^^^^^^^^^^^\______________
+   m_sys_grant   ____________________________/^^^^^^\_______  (cycle 3)
+   core_rst_req  ________/^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+   s_core_pause  _/^^^^^^^^^^^^^^^^^^^^^\______/^^^^^^^^^^^^^
+   core_rst      ____________________________________/^^^^^^^  (cycle 4, after the grant)
 
 Lockstep
 ========
@@ -587,10 +674,12 @@ is in the lockstep's registers, slot 1).
 Loader, monitor, guard connections
 ==================================
 
-* kite_jtag drives the guard's bring-up port (``m_dbg_*`` to ``s_dbg_*``);
+* kite_jtag drives the guard's bring-up port (``m_dbg_*`` to ``s_dbg_*``),
+  its request and grant held during the init (section "Core reset");
   ``sys_status`` is ``{lockstep_error, trace_frozen, fault, core_rst}`` (bit 0
   the core in reset); ``busy`` is not used.
-* kite_irqmon observes ``s_core_req``, ``s_core_addr_next``,
+* kite_irqmon observes the core's request as the guard receives it (held
+  low while the core is held, section "Core reset"), ``s_core_addr_next``,
   ``s_core_we_next`` and the guard's ``s_core_grant``, and the lines of section
   "Registers and interrupt controller", all through one register stage
   (``kss_mon_pipe``): the monitor sees cycle *t* of the core port and of the
@@ -602,8 +691,12 @@ Loader, monitor, guard connections
   stamps and the monitor's interrupt (IRQ_STATUS bit 4) come one cycle later.
   The stage's control flops (request, grant, lines) reset to zero; address and
   enables are data.
-* The guard's memory port goes to the decode; ``fault``, ``fault_code``,
-  ``trace_frozen`` are outputs and interrupt and status sources.
+* The guard's core port takes the core's address, enables and data as they
+  are and its request through the hold of section "Core reset"; the guard's
+  own ``s_core_pause`` is not used (the subsystem's is the core's request
+  without the grant). The guard's memory port goes to the decode; ``fault``,
+  ``fault_code``, ``trace_frozen`` are outputs and interrupt and status
+  sources.
 
 The core's rule: combinational loops
 ====================================
@@ -656,7 +749,9 @@ as the loader's flow, the crossing paths bounded at 10 ns.
 Feed-through paths, each with 8 ns at the slow corner:
 
 * ``s_core_*`` to ``m_ram_*``: guard, decode and scrubber in series, the
-  hardest path. The enables go straight from ``m_mem_we`` into the
+  hardest path. The core's request passes one gate of ``kss_reset`` in front
+  of the guard, whose other inputs are flops (``core_rst``, kite_scrub's
+  ``init_done``). The enables go straight from ``m_mem_we`` into the
   scrubber; only the request is qualified, by a window term computed from
   the address in parallel with the guard's checks, and that request reaches
   ``m_ram_we`` through the scrubber's owner choice (two gates of the decode
@@ -682,8 +777,13 @@ target                                                     figure       measured
 ``s_core_*`` to ``m_ram_*`` at the slow corner             <= 8 ns      ``make synth-kite_subsys``
 every feed-through path, slow corner                       <= 8 ns      ``make synth-kite_subsys``
 setup slack at 20 ns, slow and fast corners                >= 0         ``make synth-kite_subsys``
-core pause cycles per zero-wait APB access / per error     2 / 1        ``make test-kite_subsys``
-completion
+core pause cycles per zero-wait APB access / per error     2 / 1 /      ``make test-kite_subsys``
+completion (unmapped slot, sub-word write) / per           2 + W
+``PSLVERR`` answered after W wait states
+a core reset or a software init meeting a paused access;   no fault,    ``make test-kite_subsys``
+a core held in reset requesting through the init; a        every SETUP
+loader access during the init                              with its
+                                                           ACCESS
 stuck APB completer: abort at exactly the guard's limit,   every abort  ``make test-kite_subsys``
 bridge and decode idle in the next cycle
 RAM accesses through the subsystem: cycles added against   0            ``make test-kite_subsys``
@@ -714,10 +814,17 @@ reset edge:
   most); ``PADDR``, ``PWRITE`` and ``PWDATA`` stable through ACCESS; one SETUP
   per request (no second SETUP before a grant or a withdrawal); grant only in
   ACCESS with ``PREADY`` or in ERROR (the decode's checker: never without the request); no
-  ``PSEL`` in the abort cycle, and after a move only slots 0..3; SETUP only in
-  the cycle after a request;
+  ``PSEL`` in the abort cycle of slot 4 or of a write, and after a move only
+  slots 0..3; every SETUP of slots 0..3 followed by its ACCESS unless the
+  transfer is an aborted write; SETUP only in the cycle after a request;
   no sub-word write sent; bus error only with a completion; read data only in
   the data phase of a read; idle the cycle after a withdrawal.
+* reset and hold: ``core_rst`` rises only in the cycle after one in which the
+  core was not paused at the guard; the guard's core request is low while
+  ``core_rst`` is high or ``init_done`` low, and never falls while the guard
+  has the core paused unless the core's own request fell; no bring-up request
+  reaches the guard and no grant reaches the loader while ``init_done`` is
+  low.
 
 Verification plan
 =================
@@ -741,6 +848,10 @@ of the five blocks and of the subsystem compiled in (``--assert``):
   TIMEOUT (and with the grant in the abort cycle, and one cycle earlier), a
   hold break that moves a paused request between windows, the loader's
   reset request across a system reset, a software init holding the core,
+  a core reset (software init, the loader's request) arriving while the
+  core's RAM, APB or system-port access is paused, a core held in reset that
+  keeps requesting through the reset init, a loader access during the init,
+  a hold break granted elsewhere after an internal slot's SETUP,
   bus-error record and clear, the interrupt latency of every source, the
   lockstep pair on an injected shadow fault;
 * random traffic on fixed seeds over all windows, reset in operation, random
