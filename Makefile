@@ -81,6 +81,8 @@ $(foreach block,$(sort $(BLOCKS_PENDING) $(patsubst tests/%/test.mk,%,$(wildcard
 include $(wildcard tests/unit/*/test.mk)
 # Companion blocks: their tests; BLOCKS (blocks.mk, below) lists the blocks that are built.
 include $(wildcard tests/kite_*/test.mk)
+# A block's unit tests where they have a fragment of their own.
+include $(wildcard tests/kite_*/units.mk)
 include $(wildcard tests/model/test.mk)
 include $(wildcard tests/top/test.mk)
 # Release and sign-off fragments: coverage, formal proofs, mutants, layout.
