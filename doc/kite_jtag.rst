@@ -1003,8 +1003,9 @@ the bound by one ``clk`` cycle in total (the simulation has no such delay);
 slower TCK only adds margin.
 
 Words per second at TCK = 12.5 MHz with *N* = 2: 12.5 MHz / 44 = **284,090
-words/s** (one 32-bit word every 3.52 us). A host with *N* = 0 at ``clk``/4
-always overruns on its first STREAM capture, which the tests use.
+words/s** (one 32-bit word every 3.52 us). With *N* = 0 at ``clk``/4, the
+STREAM capture right after a STREAM launch always overruns, which the tests
+use.
 
 Units
 =====

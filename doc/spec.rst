@@ -129,7 +129,8 @@ Top-level ports
    * - ``boot_done``
      - in
      - 1
-     - asynchronous; its first high arms write protection
+     - asynchronous; its first high arms write protection; a level: once high it
+       stays high for at least two ``clk`` periods (a shorter pulse may be missed)
    * - ``s_core_req``
      - in
      - 1

@@ -422,7 +422,9 @@ for `make pnr`.
 
 Instantiate `kite_guard` between the core and the memory system; connect the
 core's memory pause input to `s_core_pause`. `rst` is synchronous and active
-high, already synchronized to `clk`; `boot_done` may be asynchronous. The
+high, already synchronized to `clk`; `boot_done` may be asynchronous, a level:
+once high it stays high for at least two `clk` periods (a shorter pulse may be
+missed). The
 memory must ignore `m_mem_grant` while `m_mem_req` is low. If the core's next
 address depends combinationally on its pause input, the memory's grant must not
 depend combinationally on `m_mem_addr` or `m_mem_we`, or a loop forms outside
