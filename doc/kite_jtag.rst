@@ -1209,11 +1209,15 @@ Timing and implementation
 
 sky130hd. ``clk`` 50 MHz (20 ns); ``tck`` constrained at its limit, 12.5 MHz
 (80 ns). ``clk``-side ports have the guard's budget: inputs arrive 6 ns after
-the ``clk`` edge, outputs are needed 6 ns before it. ``tck``-side ports: the
+the ``clk`` edge, outputs are needed 6 ns before it; for hold, an input may
+change right at the edge (minimum 0 ns) and an output must stay until 0.1 ns
+after it (the receiving flop's hold). ``tck``-side ports: the
 probe drives ``tms`` and ``tdi`` on the falling edge and samples ``tdo`` on the
 rising edge, so ``tms`` and ``tdi`` arrive 20 ns after the falling edge and
 ``tdo``, ``tdo_oe`` are needed 20 ns before the rising edge, leaving 20 ns of
-each half period to the chip and 20 ns to the cable and probe.
+each half period to the chip and 20 ns to the cable and probe; for hold,
+``tms`` and ``tdi`` may change right at the falling edge and ``tdo`` must stay
+until 0.1 ns after the rising one.
 
 The SDC of the flow (``flow/kite_jtag/constraint.sdc``), with the guard's
 environment (driving cell, load, uncertainty, clock transition) for both
@@ -1223,10 +1227,14 @@ clocks:
 
    create_clock -name clk -period 20.0 [get_ports clk]
    create_clock -name tck -period 80.0 [get_ports tck]
-   set_input_delay 6.0 -clock clk {rst m_dbg_grant m_dbg_rvalid m_dbg_rdata m_dbg_rresp sys_status}
-   set_output_delay 6.0 -clock clk {m_dbg_req m_dbg_addr m_dbg_we m_dbg_wdata busy core_rst_req}
-   set_input_delay 20.0 -clock tck -clock_fall {tms tdi}
-   set_output_delay 20.0 -clock tck {tdo tdo_oe}
+   set_input_delay -max 6.0 -clock clk {rst m_dbg_grant m_dbg_rvalid m_dbg_rdata m_dbg_rresp sys_status}
+   set_input_delay -min 0.0 -clock clk {rst m_dbg_grant m_dbg_rvalid m_dbg_rdata m_dbg_rresp sys_status}
+   set_output_delay -max 6.0 -clock clk {m_dbg_req m_dbg_addr m_dbg_we m_dbg_wdata busy core_rst_req}
+   set_output_delay -min -0.1 -clock clk {m_dbg_req m_dbg_addr m_dbg_we m_dbg_wdata busy core_rst_req}
+   set_input_delay -max 20.0 -clock tck -clock_fall {tms tdi}
+   set_input_delay -min 0.0 -clock tck -clock_fall {tms tdi}
+   set_output_delay -max 20.0 -clock tck {tdo tdo_oe}
+   set_output_delay -min -0.1 -clock tck {tdo tdo_oe}
    # TRST* asserts asynchronously; its release is retimed by kj_reset_sync.
    set_false_path -from [get_ports trst_n]
    # tck and clk are asynchronous: no edge relation. Every crossing path is

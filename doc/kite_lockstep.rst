@@ -900,7 +900,9 @@ Timing and implementation
 
 sky130hd, 50 MHz (20 ns), slow and fast corners, the guard's port budget:
 inputs arrive 6 ns after the edge, outputs are required 6 ns before it, so a
-combinational feed-through has 8 ns.
+combinational feed-through has 8 ns; for hold, an input may change right at the
+edge (minimum 0 ns) and an output must stay until 0.1 ns after it (the
+receiving flop's hold).
 
 * Feed-through paths: ``pri_in`` to ``shd_in`` with ``DELAY`` 0 (a wire), and
   the APB read mux (``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``,

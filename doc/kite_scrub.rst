@@ -1037,7 +1037,9 @@ Timing and implementation
 =========================
 
 sky130hd, 50 MHz, slow and fast corners, the guard's port budget: inputs 6 ns
-after the edge, outputs 6 ns before it. The combinational paths ``s_mem_*`` to
+after the edge, outputs 6 ns before it; for hold, an input may change right at
+the edge (minimum 0 ns) and an output must stay until 0.1 ns after it (the
+receiving flop's hold). The combinational paths ``s_mem_*`` to
 ``m_ram_*`` (owner select, encoder, injection), ``m_ram_grant`` to
 ``s_mem_grant`` and ``m_ram_rdata`` to ``s_mem_rdata`` and ``s_mem_rerr``
 (decoder and correction) have 8 ns at the slow corner. In a system the

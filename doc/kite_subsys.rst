@@ -742,7 +742,8 @@ Timing and implementation
 
 sky130hd, 50 MHz, slow and fast corners, the guard's sign-off environment
 (``flow/kite_subsys/constraint.sdc``: inputs 6 ns after the edge, outputs 6 ns
-before it, ``sky130_fd_sc_hd__buf_2`` driving every input, 0.02 pF on every
+before it, and for hold an input may change right at the edge and an output
+must stay until 0.1 ns after it, ``sky130_fd_sc_hd__buf_2`` driving every input, 0.02 pF on every
 output, clock uncertainty 0.25 ns setup and 0.10 ns hold); ``tck`` at 80 ns
 as the loader's flow, the crossing paths bounded at 10 ns.
 

@@ -1363,7 +1363,10 @@ Timing and implementation
 sky130hd, 50 MHz (20 ns), slow (ss, 100 C, 1.60 V) and fast (ff, -40 C,
 1.95 V) corners. Port budget: inputs arrive 6 ns after the edge, outputs are
 required 6 ns before it, so the combinational core path has 8 ns; every
-register-to-register path has the full period. All storage is flops, nothing
+register-to-register path has the full period. For hold, an input may change
+right at the edge (minimum delay 0 ns) and an output must stay until 0.1 ns
+after it (the receiving flop's hold), so hold is checked on every port path
+too. All storage is flops, nothing
 maps to a memory macro, and the block is expected well under 15,000 cells.
 Release 1.0's features take about 3,300 flops (the trace array 3,072 of them);
 release 1.1's registers add about 630 by their widths (windows 52, watchpoints
