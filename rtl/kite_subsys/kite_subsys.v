@@ -1,7 +1,7 @@
 // kite-subsys top level: the reference integration of kite_guard, kite_scrub, kite_jtag,
 // kite_lockstep and kite_irqmon between a Plasma-class core (with its lockstep shadow)
-// and four 13-bit RAM banks, with the address decode, APB bridge, interrupt controller
-// and core reset of the subsystem.
+// and four 13-bit RAM banks, with the address decode, APB bridge, interrupt controller,
+// and the core reset with its hold of the masters' requests.
 
 module kite_subsys #(
     parameter integer ADDR_W = 30,
@@ -114,7 +114,13 @@ module kite_subsys #(
   wire                         mem_grant;
   wire [                 31:0] mem_rdata;
 
-  // Bring-up port between the loader and the guard.
+  // The core's request as the guard receives it, through the hold of kss_reset.
+  wire                         guard_core_req;
+
+  // Bring-up port between the loader and the guard; the request and grant pass the hold of
+  // kss_reset (guard side dbg_*, loader side jtag_dbg_*).
+  wire                         jtag_dbg_req;
+  wire                         jtag_dbg_grant;
   wire                         dbg_req;
   wire [           ADDR_W-1:0] dbg_addr;
   wire [                  3:0] dbg_we;
@@ -178,8 +184,11 @@ module kite_subsys #(
   // Outputs of the blocks that the subsystem does not use: kite_scrub's per-lane read
   // error (an uncorrectable read reaches the core through the scrubber's interrupt and
   // status), kite_lockstep's per-cycle mismatch (its record is in the lockstep's
-  // registers) and kite_jtag's busy (the loader's state is in its own STATUS register).
+  // registers), kite_jtag's busy (the loader's state is in its own STATUS register) and
+  // the guard's pause (it is the held request's, low while the core is held; the core's
+  // pause is its own request without the grant).
   /* verilator lint_off UNUSEDSIGNAL */
+  wire                         guard_core_pause;
   wire [                  3:0] scr_rerr;
   wire                         lockstep_mismatch;
   wire [                  4:0] lockstep_fields;
@@ -195,12 +204,12 @@ module kite_subsys #(
       .clk(clk),
       .rst(rst),
       .boot_done(boot_done),
-      .s_core_req(s_core_req),
+      .s_core_req(guard_core_req),
       .s_core_addr_next(s_core_addr_next),
       .s_core_we_next(s_core_we_next),
       .s_core_wdata(s_core_wdata),
       .s_core_grant(s_core_grant),
-      .s_core_pause(s_core_pause),
+      .s_core_pause(guard_core_pause),
       .s_core_rdata(s_core_rdata),
       .s_dbg_req(dbg_req),
       .s_dbg_addr(dbg_addr),
@@ -220,6 +229,9 @@ module kite_subsys #(
       .fault_code(fault_code),
       .trace_frozen(trace_frozen)
   );
+
+  // A held core sees its request paused, never granted.
+  assign s_core_pause = s_core_req & ~s_core_grant;
 
   kss_decode #(
       .ADDR_W(ADDR_W),
@@ -292,6 +304,7 @@ module kite_subsys #(
       .rst(rst),
       .s_req(br_req),
       .s_port_req(mem_req),
+      .s_core_req(guard_core_req),
       .s_addr(br_addr),
       .s_we(br_we),
       .s_wdata(br_wdata),
@@ -361,6 +374,13 @@ module kite_subsys #(
       .rst(rst),
       .core_rst_req(core_rst_req),
       .init_done(init_done),
+      .s_core_req(s_core_req),
+      .m_core_req(guard_core_req),
+      .m_core_grant(s_core_grant),
+      .s_dbg_req(jtag_dbg_req),
+      .s_dbg_grant(jtag_dbg_grant),
+      .m_dbg_req(dbg_req),
+      .m_dbg_grant(dbg_grant),
       .core_rst(core_rst)
   );
 
@@ -379,11 +399,11 @@ module kite_subsys #(
       .sys_status(jtag_status),
       .clk(clk),
       .rst(rst),
-      .m_dbg_req(dbg_req),
+      .m_dbg_req(jtag_dbg_req),
       .m_dbg_addr(dbg_addr),
       .m_dbg_we(dbg_we),
       .m_dbg_wdata(dbg_wdata),
-      .m_dbg_grant(dbg_grant),
+      .m_dbg_grant(jtag_dbg_grant),
       .m_dbg_rvalid(dbg_rvalid),
       .m_dbg_rdata(dbg_rdata),
       .m_dbg_rresp(dbg_rresp),
@@ -392,7 +412,8 @@ module kite_subsys #(
   );
 
   // The shadow's reset bit is high in every cycle of rst, as the lockstep's integration
-  // rule asks; core_rst follows rst one cycle later.
+  // rule asks; core_rst follows rst one cycle later. The lockstep compares the core's own
+  // request, before the hold.
   assign pri_in = {core_rst | rst, core_irq, s_core_pause, s_core_rdata};
 
   kite_lockstep #(
@@ -439,13 +460,15 @@ module kite_subsys #(
     irq_pending[KSS_IRQ_SCRUB_UE]
   };
 
+  // The monitor observes the request as the guard receives it (low while the core is
+  // held), beside the guard's grant: the core port that the guard serves.
   kss_mon_pipe #(
       .ADDR_W(ADDR_W),
       .IRQ_W (MON_IRQ_W)
   ) u_mon_pipe (
       .clk(clk),
       .rst(rst),
-      .s_req(s_core_req),
+      .s_req(guard_core_req),
       .s_addr(s_core_addr_next),
       .s_we(s_core_we_next),
       .s_grant(s_core_grant),

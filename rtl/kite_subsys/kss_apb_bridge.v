@@ -1,7 +1,8 @@
 // kite-subsys APB bridge: one memory-port request to one AMBA 3 APB transfer on five
 // slots, with the bus driven from flops (SETUP in the request's second cycle); the grant
-// comes with PREADY, and the guard's abort ends a transfer in its own cycle. Bus errors
-// go out as events.
+// comes with PREADY. A SETUP sent to the blocks' completers (slots 0..3) gets its ACCESS
+// unless the guard aborts a write; slot 4's transfer ends with its request. Bus errors go
+// out as events.
 
 module kss_apb_bridge #(
     parameter integer ADDR_W = 30
@@ -10,9 +11,12 @@ module kss_apb_bridge #(
     input wire rst,
 
     // Memory-port request, already qualified by the bridge's window, and the port's own
-    // request (low only in the guard's abort cycle or an idle cycle).
+    // request (low only in the guard's abort cycle, a dropped request or an idle cycle).
     input  wire              s_req,
     input  wire              s_port_req,
+    // The core's request as the guard receives it (kss_reset's m_core_req): with the port's
+    // request low it tells the guard's abort (core still requesting) from a dropped request.
+    input  wire              s_core_req,
     input  wire [ADDR_W-1:0] s_addr,
     input  wire [       3:0] s_we,
     input  wire [      31:0] s_wdata,
@@ -68,6 +72,9 @@ module kss_apb_bridge #(
   wire                         state_access;
   wire                         state_error;
   wire                         slot_internal;
+  wire                         aborted_write;
+  wire                         setup_on;
+  wire                         access_on;
   wire                         bus_on;
   wire                         sel_pready;
   wire                         sel_pslverr;
@@ -99,12 +106,19 @@ module kss_apb_bridge #(
   // the bridge, so the enable is a state flop rather than the late request.
   assign capture = state_idle;
 
-  // The guard's abort (the port's request low) ends every slot's transfer in its cycle.
-  // A request that a hold break moved out of the window ends slot 4's transfer; the
-  // blocks' completers (slots 0..3) keep their SETUP and ACCESS, answered in the ACCESS
-  // cycle, and the result is discarded.
+  // Slot 4's completer may hold PREADY low, so its transfer ends in the first cycle without
+  // the bridge request: the guard's abort, a move or a drop. The blocks' completers
+  // (slots 0..3) answer in the ACCESS cycle and leave nothing in flight, so a SETUP sent to
+  // them is not withdrawn: the port's request qualifies only the SETUP itself, and the
+  // ACCESS follows whatever becomes of the request, its result discarded. The one exception
+  // is the guard's abort of a write, whose ACCESS is not sent so that the aborted write
+  // reaches no register. Only the core reaches the bridge, and with the core still
+  // requesting at the guard a low port request is the abort, not a drop.
   assign slot_internal = ~slot_reg[KSS_SLOT_EXT];
-  assign bus_on = (state_setup | state_access) & (slot_internal ? s_port_req : s_req);
+  assign aborted_write = write_reg & ~s_port_req & s_core_req;
+  assign setup_on = slot_internal ? s_port_req : s_req;
+  assign access_on = slot_internal ? ~aborted_write : s_req;
+  assign bus_on = (state_setup & setup_on) | (state_access & access_on);
 
   assign sel_pready = |(m_apb_pready & slot_reg);
   assign sel_pslverr = |(m_apb_pslverr & slot_reg);
@@ -116,8 +130,9 @@ module kss_apb_bridge #(
   end
 
   // The grant leaves without the window term: the decode qualifies every target's grant
-  // with that target's request, so a moved request is never granted, and the window's
-  // compare stays off this feed-through path. The completion itself needs the request.
+  // with that target's request, so a moved or dropped request is never granted, and the
+  // window's compare stays off this feed-through path. The completion itself needs the
+  // request.
   assign access_ends = state_access & bus_on & sel_pready;
   assign access_done = access_ends & s_req;
   assign error_done = state_error & s_req;

@@ -1,19 +1,47 @@
-// kite-subsys core reset: the system reset, the loader's core-reset request or a running
-// RAM init hold the core, through one flop (one cycle of latency, both ways).
+// kite-subsys core reset and masters' hold: the system reset, the loader's core-reset
+// request or a running RAM init hold the core through one flop, which rises only at an
+// access boundary of the core port; the core's request is held from the guard while the
+// core is held, and the loader's request and grant while the init runs.
 
 module kss_reset (
     input  wire clk,
     input  wire rst,
     input  wire core_rst_req,
     input  wire init_done,
+    // The core's request as the core drives it; the request to the guard through the hold;
+    // the guard's grant to the core.
+    input  wire s_core_req,
+    output wire m_core_req,
+    input  wire m_core_grant,
+    // The loader's request to the guard and the guard's grant back, held during the init.
+    input  wire s_dbg_req,
+    output wire s_dbg_grant,
+    output wire m_dbg_req,
+    input  wire m_dbg_grant,
     output wire core_rst
 );
 
   reg  core_rst_reg;
-  wire core_rst_next;
+  reg  core_rst_next;
+  wire reset_due;
+  wire core_run;
+  wire core_paused;
 
   // The request is an input only: the core reset this flop drives never clears it.
-  assign core_rst_next = core_rst_req | ~init_done;
+  assign reset_due   = core_rst_req | ~init_done;
+
+  // Paused at the guard: the request the guard receives, un-granted. Raising the reset
+  // then would cut the paused access and break the guard's hold rule, so a reset due waits
+  // for the grant or the guard's abort; falling needs no such wait.
+  assign core_paused = m_core_req & ~m_core_grant;
+
+  always @(*) begin
+    if (core_rst_reg) begin
+      core_rst_next = reset_due;
+    end else begin
+      core_rst_next = reset_due & ~core_paused;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -22,6 +50,17 @@ module kss_reset (
       core_rst_reg <= core_rst_next;
     end
   end
+
+  // A held core may keep requesting, and a request during the init would be paused past
+  // any legal TIMEOUT and aborted by the guard, so neither reaches the guard. Both terms
+  // are flops, so the core's late request passes a single AND on its way to the guard.
+  assign core_run = ~core_rst_reg & init_done;
+  assign m_core_req = s_core_req & core_run;
+
+  // The guard's bring-up grant comes from its empty slot, not from the request, so it is
+  // held with the request: a loader access presented during the init waits for its end.
+  assign m_dbg_req = s_dbg_req & init_done;
+  assign s_dbg_grant = m_dbg_grant & init_done;
 
   assign core_rst = core_rst_reg;
 
