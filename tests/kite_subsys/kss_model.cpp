@@ -94,15 +94,22 @@ void Model::compute(const Inputs& in, Internal& x) const {
     out.irq_mask = irq_mask_;
     out.bridge = bridge_;
 
+    // Section "Core reset": the masters' hold in front of the guard, from flops only
+    // (core_rst and kite_scrub's init_done, which depends on no input of this cycle).
+    const bool init_done = scrub_.eval(ks::Inputs()).init_done;
+    out.core_req_held = in.core_req && !core_rst_ && init_done;
+    out.dbg_req_held = in.dbg.req && init_done;
+    out.core_rst_due = in.core_rst_req || !init_done;
+
     // The guard's memory port does not depend on its grant (first pass).
     KgInputs& gin = x.gin;
     gin.rst = in.rst;
     gin.boot_done = in.boot_done;
-    gin.core_req = in.core_req;
+    gin.core_req = out.core_req_held;
     gin.core_addr = in.core_addr;
     gin.core_we = in.core_we;
     gin.core_wdata = in.core_wdata;
-    gin.dbg_req = in.dbg.req;
+    gin.dbg_req = out.dbg_req_held;
     gin.dbg_addr = in.dbg.addr;
     gin.dbg_we = static_cast<uint8_t>(in.dbg.we);
     gin.dbg_wdata = in.dbg.wdata;
@@ -125,8 +132,7 @@ void Model::compute(const Inputs& in, Internal& x) const {
     out.sys_wdata = first.mem_wdata;
     x.bridge_req = first.mem_req && window == Target::kBridge;
 
-    // Section "APB bridge": the request's slot, and the registered phase qualified by "on"
-    // (m_mem_req for slots 0..3, still requested for slot 4).
+    // Section "APB bridge": the request's slot, and the registered phase qualified by "on".
     const uint32_t word = first.mem_addr;
     int slot = static_cast<int>((word >> 10) & 0xFu);
     uint32_t paddr = (word & 0x3FFu) << 2;
@@ -141,7 +147,18 @@ void Model::compute(const Inputs& in, Internal& x) const {
     x.paddr = paddr;
     x.mapped = slot <= kSlotExt;
     x.subword = first.mem_we != 0 && first.mem_we != 0xF;
-    x.on = br_slot_ < kSlotExt ? first.mem_req : x.bridge_req;
+    // Slot 4 is qualified by still requested in SETUP and ACCESS. Slots 0..3 by m_mem_req in
+    // SETUP; in ACCESS only an aborted write (a write, m_mem_req low, the core still
+    // requesting at the guard: the guard's abort) drops the phase, so every SETUP of the
+    // blocks' completers gets its ACCESS whatever became of the port's request.
+    const bool aborted_write = br_write_ && !first.mem_req && out.core_req_held;
+    if (br_slot_ >= kSlotExt) {
+        x.on = x.bridge_req;
+    } else if (bridge_ == BridgeState::kAccess) {
+        x.on = !aborted_write;
+    } else {
+        x.on = first.mem_req;
+    }
     bool psel[5] = {false, false, false, false, false};
     const bool phase = (bridge_ == BridgeState::kSetup || bridge_ == BridgeState::kAccess) && x.on;
     const bool penable = bridge_ == BridgeState::kAccess && x.on;
@@ -282,9 +299,13 @@ void Model::compute(const Inputs& in, Internal& x) const {
     gin.mem_rdata = rdata;
     const KgOutputs gout = guard_.eval(gin);
     out.core_grant = gout.core_grant;
-    out.core_pause = gout.core_pause;
+    // The subsystem's pause is the core's own request without the grant, so a held core
+    // sees its request paused; the guard's own pause is the reset's access boundary.
+    out.core_pause = in.core_req && !gout.core_grant;
+    out.core_paused_at_guard = out.core_req_held && !gout.core_grant;
     out.core_rdata = gout.core_rdata;
-    out.dbg_grant = gout.dbg_grant;
+    out.guard_dbg_grant = gout.dbg_grant;
+    out.dbg_grant = gout.dbg_grant && init_done;
     out.dbg_rvalid = gout.dbg_rvalid;
     out.dbg_rdata = gout.dbg_rdata;
     out.dbg_rresp = gout.dbg_rresp;
@@ -298,7 +319,7 @@ void Model::compute(const Inputs& in, Internal& x) const {
 
     // Section "Lockstep": the shadow's bundle through the delay line.
     const uint32_t bundle_rdata = out.rdata_known ? gout.core_rdata : in.observed_rdata;
-    lin.pri_in = uint64_t(bundle_rdata) | (uint64_t(gout.core_pause) << 32) | (uint64_t(core_irq_) << 33) |
+    lin.pri_in = uint64_t(bundle_rdata) | (uint64_t(out.core_pause) << 32) | (uint64_t(core_irq_) << 33) |
                  (uint64_t(core_rst_ || in.rst) << 34);
     out.shd_in = lockstep_.eval(lin).shd_in;
 }
@@ -319,7 +340,11 @@ void Model::step(const Inputs& in) {
     irqmon_.step(x.kin);
 
     const bool core_irq_next = (out.irq_status & irq_mask_) != 0;
-    const bool core_rst_next = in.rst || in.core_rst_req || !out.init_done;
+    // Section "Core reset": a reset due raises core_rst only at an access boundary (the core
+    // not paused at the guard); with none due it falls. Both ways one cycle otherwise.
+    bool core_rst_next = out.core_rst_due;
+    if (!core_rst_ && out.core_paused_at_guard) core_rst_next = false;
+    if (in.rst) core_rst_next = true;
     if (in.rst) {
         dsel_ = Target::kNone;
         bridge_ = BridgeState::kIdle;
@@ -373,7 +398,8 @@ void Model::step(const Inputs& in) {
         break;
     case BridgeState::kAccess:
         if (!x.on || !x.bridge_req) {
-            // Aborted, or moved: slot 4's transfer ends, a block's answer is discarded.
+            // Slot 4 aborted or moved, or a block's aborted write: the transfer ends unsent.
+            // A block's transfer no longer requested otherwise: its answer is discarded.
             bridge_ = BridgeState::kIdle;
         } else if (x.pready) {
             br_rdata_ = (!br_write_ && !x.pslverr) ? x.prdata : 0;
@@ -386,7 +412,7 @@ void Model::step(const Inputs& in) {
         break;
     }
     // The monitor's stage.
-    mon_req_ = in.core_req;
+    mon_req_ = out.core_req_held;
     mon_addr_ = in.core_addr;
     mon_we_ = in.core_we;
     mon_grant_ = out.core_grant;

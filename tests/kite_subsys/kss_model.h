@@ -93,8 +93,17 @@ struct Outputs {
     uint8_t fault_code = 0;
     bool trace_frozen = false;
     bool init_done = false;
-    // Inside: the guard's bring-up port answer (to the loader's model), its memory port,
-    // the decode's target and the bridge's state.
+    // Inside: the masters' hold of section "Core reset": the core's request as the guard
+    // receives it, the guard's own pause (that request un-granted, the boundary the core's
+    // reset waits for), a reset due, and the loader's request as the guard receives it.
+    bool core_req_held = false;
+    bool core_paused_at_guard = false;
+    bool core_rst_due = false;
+    bool dbg_req_held = false;
+    bool guard_dbg_grant = false;   // the guard's own bring-up grant
+    // Inside: the bring-up port's answer to the loader's model (dbg_grant the grant the
+    // loader sees, held low during the init), the guard's memory port, the decode's target
+    // and the bridge's state.
     bool dbg_grant = false;
     bool dbg_rvalid = false;
     uint32_t dbg_rdata = 0;
@@ -171,7 +180,8 @@ private:
     uint32_t br_kind_ = 0;
     uint32_t br_rdata_ = 0;
     bool br_rdata_known_ = true;
-    // The monitor's register stage: the core port and the lines one cycle late.
+    // The monitor's register stage: the core port (the request as the guard receives it)
+    // and the lines one cycle late.
     bool mon_req_ = false;
     uint32_t mon_addr_ = 0;
     uint32_t mon_we_ = 0;
