@@ -92,6 +92,8 @@ void ApbCompleter::eval(bool psel, bool penable, bool pwrite, uint32_t paddr, bo
 }
 
 void ApbCompleter::edge(bool psel, bool penable, bool pwrite, uint32_t paddr, uint32_t pwdata) {
+    if (setup_last_ && !(psel && penable)) ++setup_only;
+    setup_last_ = psel && !penable;
     if (!psel) {
         if (access_) ++ended_early;
         access_ = false;
@@ -165,6 +167,11 @@ int Loader::poll() {
 int Loader::status() {
     host.ir_scan(jtag::kInsnStatus);
     return host.dr_scan(0, kLenStatus32);
+}
+
+int Loader::clear_overrun() {
+    host.ir_scan(jtag::kInsnStatus);
+    return host.dr_scan(jtag::u128(1), kLenStatus32);
 }
 
 int Loader::sysctl(bool set, bool clear) {
@@ -600,6 +607,10 @@ bool Bench::step() {
     seen.init_done = top_->init_done;
     seen.ram_req = top_->m_ram_req;
     seen.ram_addr = top_->m_ram_addr;
+    seen.ram_we = top_->m_ram_we;
+    seen.ram_grant = ram_grant;
+    seen.core_rst_req = in_.core_rst_req;
+    seen.dbg_req = in_.dbg.req;
     seen.shd_in = top_->shd_in;
     if (trace_from_ && cycle >= trace_from_) print_cycle();
     if (compare_on_ && !compare(want)) return false;

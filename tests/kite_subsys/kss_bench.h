@@ -71,6 +71,7 @@ public:
     std::map<uint32_t, uint32_t> mem;
     uint64_t transfers = 0;
     uint64_t ended_early = 0;      // PSEL fell before PREADY (withdrawn transfers)
+    uint64_t setup_only = 0;       // a SETUP cycle not followed by its ACCESS
     // Outputs of this cycle from the request of this cycle.
     void eval(bool psel, bool penable, bool pwrite, uint32_t paddr, bool* pready, bool* pslverr,
               uint32_t* prdata);
@@ -82,12 +83,21 @@ private:
     bool access_ = false;
     uint32_t count_ = 0, latency_ = 0;
     uint32_t addr_ = 0;
+    bool setup_last_ = false;
 };
 
-// One core's slot: its driver, held in reset while its reset input is high.
+// One core's slot: its driver, held in reset while its reset input is high. A core held in
+// reset presents no request, or, like a Plasma-class core that ties s_core_req high, its
+// reset-vector fetch (word 0, a read) in every cycle.
 struct CoreSlot {
     std::unique_ptr<tb::CoreDriver> driver;
+    bool requests_in_reset = false;
     tb::CoreRequest request(bool in_reset) const {
+        if (in_reset && requests_in_reset) {
+            tb::CoreRequest fetch;
+            fetch.valid = true;
+            return fetch;
+        }
         return (in_reset || !driver) ? tb::CoreRequest() : driver->request();
     }
 };
@@ -126,9 +136,12 @@ public:
     Outputs want;
     struct Seen {
         bool core_grant, core_pause, core_irq, core_rst, sys_req, apb_psel, apb_penable, error_p, error_n;
-        bool fault, trace_frozen, init_done, ram_req;
+        bool fault, trace_frozen, init_done, ram_req, ram_grant;
+        // Driven by the harness: the loader's core-reset request in the clk domain and the
+        // loader's bring-up request (its model's, as the bring-up port receives it).
+        bool core_rst_req, dbg_req;
         uint32_t core_rdata, sys_addr, ram_addr;
-        uint8_t sys_we, fault_code;
+        uint8_t sys_we, fault_code, ram_we;
         uint64_t shd_in;
     } seen{};
     tb::CoreRequest core_req;   // the primary's request of the cycle last run
@@ -213,6 +226,8 @@ struct Loader {
     int access(uint32_t op, uint32_t addr, uint32_t wdata);
     int poll();
     int status();
+    // A STATUS scan that clears the sticky overrun flag.
+    int clear_overrun();
     int sysctl(bool set, bool clear);
 };
 

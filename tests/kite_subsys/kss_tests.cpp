@@ -1,6 +1,8 @@
 // System tests of kite_subsys: every test runs the design against the composed model in
 // every cycle, and checks its own end results from independent expectations (std::gcd, the
-// harness's event log, the bench's error counts, the guard's limit).
+// harness's event log, the bench's error counts, the guard's limit, the specification's
+// cycle numbers).
+#include <algorithm>
 #include <chrono>
 #include <cstdio>
 #include <cstring>
@@ -1105,7 +1107,7 @@ bool random_mixed() {
         std::printf("random_mixed: FAIL, no seeds\n");
         return false;
     }
-    uint64_t compared = 0, requests = 0, resets = 0, host_reads = 0, ram_accesses = 0, host_checked = 0;
+    uint64_t compared = 0, requests = 0, resets = 0, host_reads = 0, ram_accesses = 0, host_checked = 0, refused = 0;
     for (uint64_t seed : seeds) {
         Bench bench("random_mixed seed " + std::to_string(seed), 100 + seed);
         const uint32_t words = bench.ram.words();
@@ -1145,40 +1147,78 @@ bool random_mixed() {
         };
         const uint64_t end = bench.cycle + 40000;
         const size_t answers_before = bench.dbg_answers.size();
-        std::vector<std::pair<int, uint32_t>> launched;   // scan, word address it launched
+        // The host's scans in order: ACCESS reads, and STATUS scans that clear the overrun flag.
+        struct HostScan {
+            int scan;
+            bool launch;
+            uint32_t addr;   // word address of a launch
+        };
+        std::vector<HostScan> scans;
         while (bench.cycle < end && !bench.failed()) {
             if (bench.host.queue.empty()) {
-                const uint32_t offset = rng.chance(0.5) ? rng.range(0, tb::kRegLastMapped) : tb::kRegTraceBase + rng.range(0, 31);
-                const uint32_t addr = rng.chance(0.8) ? (kGuardRegWindow | offset) : rng.range(words / 8 * 7, words - 1);
-                launched.emplace_back(loader.access(jtag::kOpRead, addr, 0), addr);
-                ++host_reads;
+                // A launch while the previous access is in flight is refused and sets the sticky
+                // overrun flag, which refuses every later launch until cleared. An access waits
+                // that long only when the init after a reset in operation holds it (section
+                // "Core reset"): the host clears the flag when a capture shows it.
+                const bool overrun = !scans.empty() && scans.back().launch &&
+                                     jtag::decode_access(bench.host.result(scans.back().scan)).overrun;
+                if (overrun) {
+                    scans.push_back({loader.clear_overrun(), false, 0});
+                } else {
+                    const uint32_t offset = rng.chance(0.5) ? rng.range(0, tb::kRegLastMapped) : tb::kRegTraceBase + rng.range(0, 31);
+                    const uint32_t addr = rng.chance(0.8) ? (kGuardRegWindow | offset) : rng.range(words / 8 * 7, words - 1);
+                    scans.push_back({loader.access(jtag::kOpRead, addr, 0), true, addr});
+                    ++host_reads;
+                }
             }
             if (!bench.step()) break;
         }
         if (!bench.failed()) bench.run_host();
         if (bench.failed()) return false;
-        // Each DONE capture answers the previous launch: its address, and its data and code in
-        // the order of the guard's answers (an answer lost in a reset is skipped over).
+        // A launch is refused if the overrun flag is set at its Update: the flag shows in its own
+        // capture (set before, not yet cleared) or, set by this very refusal, in the next capture.
+        std::vector<bool> accepted(scans.size(), false);
+        for (size_t i = 0; i < scans.size(); ++i) {
+            if (!scans[i].launch) continue;
+            const bool set_before = jtag::decode_access(bench.host.result(scans[i].scan)).overrun;
+            const bool set_by_it = i + 1 < scans.size() && scans[i + 1].launch &&
+                                   jtag::decode_access(bench.host.result(scans[i + 1].scan)).overrun;
+            accepted[i] = !set_before && !set_by_it;
+            refused += !accepted[i];
+        }
+        // Each DONE capture answers the last accepted launch before it: its address, and its
+        // data and code in the order of the guard's answers (an answer lost in a reset is
+        // skipped over). A launch captured twice (the next launch refused) is checked once.
         size_t next_answer = answers_before;
-        for (size_t i = 1; i < launched.size(); ++i) {
-            const jtag::Captured cap = jtag::decode_access(bench.host.result(launched[i].first));
-            if (cap.state != jtag::kAccDone) continue;
-            if (cap.addr != launched[i - 1].second) return bench.fail("host capture names another access's address");
-            while (next_answer < bench.dbg_answers.size() &&
-                   (bench.dbg_answers[next_answer].rdata != cap.data || bench.dbg_answers[next_answer].rresp != cap.resp)) {
+        int last_accepted = -1;
+        bool last_checked = true;
+        for (size_t i = 0; i < scans.size(); ++i) {
+            if (!scans[i].launch) continue;
+            const jtag::Captured cap = jtag::decode_access(bench.host.result(scans[i].scan));
+            if (cap.state == jtag::kAccDone && !last_checked) {
+                if (cap.addr != scans[last_accepted].addr) return bench.fail("host capture names another access's address");
+                while (next_answer < bench.dbg_answers.size() &&
+                       (bench.dbg_answers[next_answer].rdata != cap.data || bench.dbg_answers[next_answer].rresp != cap.resp)) {
+                    ++next_answer;
+                }
+                if (next_answer == bench.dbg_answers.size()) return bench.fail("host capture matches no answer of the guard");
                 ++next_answer;
+                ++host_checked;
+                last_checked = true;
             }
-            if (next_answer == bench.dbg_answers.size()) return bench.fail("host capture matches no answer of the guard");
-            ++next_answer;
-            ++host_checked;
+            if (accepted[i]) {
+                last_accepted = static_cast<int>(i);
+                last_checked = false;
+            }
         }
         compared += bench.figures.compared_cycles;
         ram_accesses += bench.figures.ram_core_accesses;
         requests += dynamic_cast<RandomSysCore*>(bench.primary.driver.get())->requests;
     }
-    std::printf("  %llu cycles compared, %llu core requests granted, %llu resets in operation, %llu host reads\n",
+    std::printf("  %llu cycles compared, %llu core requests granted, %llu resets in operation, %llu host reads "
+                "(%llu launches refused while an access waited)\n",
                 (unsigned long long)compared, (unsigned long long)requests, (unsigned long long)resets,
-                (unsigned long long)host_reads);
+                (unsigned long long)host_reads, (unsigned long long)refused);
     figure("random traffic cycles compared with the composed model", double(compared), "all seeds", true);
     figure("host reads answered DONE, matched to the guard's answers in order", double(host_checked), "> half",
            host_checked > host_reads / 2);
@@ -1217,6 +1257,542 @@ bool reset_from_random() {
     return true;
 }
 
+// ---- core reset and the masters' hold (section "Core reset"), the bridge after a hold
+// break (section "APB bridge") ----
+
+// Queues one access on both directed cores, the shadow DELAY cycles later; the primary
+// presents it from the next cycle run.
+bool queue_access(Bench& bench, const tb::DirectedAccess& access) {
+    auto* primary = dynamic_cast<tb::DirectedCore*>(bench.primary.driver.get());
+    if (!primary) return bench.fail("the test needs directed cores");
+    primary->queue.push_back(access);
+    bench.shadow_later([&bench, access] {
+        auto* shadow = dynamic_cast<tb::DirectedCore*>(bench.shadow.driver.get());
+        if (shadow) shadow->queue.push_back(access);
+    });
+    return true;
+}
+
+tb::DirectedAccess plain_access(uint32_t byte_addr, uint8_t we, uint32_t wdata) {
+    tb::DirectedAccess access;
+    access.req.valid = true;
+    access.req.addr = byte_addr >> 2;
+    access.req.we = we;
+    access.req.wdata = wdata;
+    return access;
+}
+
+bool expect_cycle(Bench& bench, const char* what, int64_t got, int64_t want) {
+    if (got == want) return true;
+    char text[200];
+    std::snprintf(text, sizeof text, "%s in cycle %lld, expected cycle %lld", what, (long long)got, (long long)want);
+    return bench.fail(text);
+}
+
+// Directed cores, out of the reset init and released, with the shadow caught up.
+bool start_directed(Bench& bench) {
+    bench.set_cores([] { return new tb::DirectedCore(); });
+    if (!start_and_init(bench)) return false;
+    if (!bench.run_until(100, [&] { return !bench.seen.core_rst; }, "the core's release after the reset init")) return false;
+    return bench.run(bench.params.delay + 2);
+}
+
+// No fault: the pins, and IRQ_STATUS bit 0 as the core reads it.
+bool expect_no_fault(Bench& bench) {
+    if (bench.seen.fault || bench.seen.trace_frozen) {
+        char text[120];
+        std::snprintf(text, sizeof text, "guard fault %d (code %u), trace frozen %d", bench.seen.fault,
+                      unsigned(bench.seen.fault_code), bench.seen.trace_frozen);
+        return bench.fail(text);
+    }
+    uint32_t status = 0;
+    if (!read_reg(bench, kPlasmaStatusByte, &status)) return false;
+    return expect(bench, "IRQ_STATUS bit 0 (guard fault)", (status >> kIrqFault) & 1u, 0);
+}
+
+// A software init (kite_scrub CTRL.INIT) meeting the core's next access, presented in the
+// cycle after the CTRL write's grant: a read of RAM word 0x40, or of kite_scrub STATUS. The
+// core either drops its request once in reset or, as a Plasma-class core, requests its
+// reset vector through the reset. The request is not passed to the guard (init_done is low),
+// core_rst rises one cycle later, the init erases the RAM and the core runs on, no fault.
+bool reset_init_paused(const char* name, bool apb_next, uint64_t seed) {
+    for (int variant = 0; variant < 2; ++variant) {
+        const bool requests_in_reset = variant == 1;
+        Bench bench(std::string(name) + (requests_in_reset ? " (core requesting in reset)" : " (core dropping its request)"),
+                    seed + variant);
+        if (!start_directed(bench)) return false;
+        const uint32_t words = bench.ram.words();
+        const uint32_t victim = 0x40;
+        bench.load_word(victim, 0xDEADBEEFu);
+        bench.primary.requests_in_reset = requests_in_reset;
+        bench.shadow.requests_in_reset = requests_in_reset;
+        const uint32_t ctrl_byte = slot_byte(kSlotScrub, ks::kRegCtrl);
+        const uint32_t next_byte = apb_next ? slot_byte(kSlotScrub, ks::kRegStatus) : victim << 2;
+        int64_t grant = -1, init_fall = -1, init_rise = -1, rst_rise = -1, rst_fall = -1;
+        bool presented = false;
+        std::string held_error;
+        bench.after_edge = [&] {
+            const int64_t now = int64_t(bench.cycle) - 1;
+            const tb::CoreRequest& req = bench.core_req;
+            if (grant < 0) {
+                if (req.valid && bench.seen.core_grant && req.addr == ctrl_byte >> 2) grant = now;
+                return;
+            }
+            if (init_fall < 0 && !bench.seen.init_done) init_fall = now;
+            if (init_fall >= 0 && init_rise < 0 && bench.seen.init_done) init_rise = now;
+            if (rst_rise < 0 && bench.seen.core_rst) rst_rise = now;
+            if (rst_rise >= 0 && rst_fall < 0 && !bench.seen.core_rst) rst_fall = now;
+            if (now == grant + 1) {
+                presented = req.valid && req.addr == next_byte >> 2 && req.we == 0;
+            }
+            // A held core sees its request paused, never granted, until its release.
+            if (rst_fall < 0 && held_error.empty()) {
+                if (bench.seen.core_grant) {
+                    held_error = "the core granted while the init holds it";
+                } else if (bench.seen.core_pause != req.valid) {
+                    held_error = "s_core_pause is not the held core's own request";
+                } else if (bench.seen.core_rst && req.valid != requests_in_reset) {
+                    held_error = "the core's request in reset";
+                }
+                if (!held_error.empty()) held_error += " (cycle " + std::to_string(now) + ")";
+            }
+        };
+        if (!queue_access(bench, plain_access(ctrl_byte, 0xF, 0xFu | ks::kCtrlInitBit))) return false;
+        if (!queue_access(bench, plain_access(next_byte, 0, 0))) return false;
+        if (!bench.run_until(4 * words + 400, [&] { return rst_fall >= 0; }, "the core's release after the software init")) return false;
+        bench.after_edge = nullptr;
+        if (!presented) return bench.fail("the core's next access was not presented in the cycle after the CTRL write's grant");
+        if (!held_error.empty()) return bench.fail(held_error);
+        if (!expect_cycle(bench, "init_done fell", init_fall, grant + 1)) return false;
+        if (!expect_cycle(bench, "core_rst rose", rst_rise, grant + 2)) return false;
+        if (!expect_cycle(bench, "init_done rose", init_rise, grant + 1 + int64_t(words))) return false;
+        if (!expect_cycle(bench, "core_rst fell", rst_fall, init_rise + 1)) return false;
+        if (!expect(bench, "RAM word 0x40 after the init", bench.ram_data(victim << 2), 0)) return false;
+        if (!bench.run(bench.params.delay + 2)) return false;
+        // The core runs on: a RAM write and its read-back, the scrubber idle, no fault.
+        uint32_t value = 0;
+        const uint32_t ram_byte = (words - 8) << 2;
+        if (!write_reg(bench, ram_byte, 0x600D0000u + uint32_t(variant))) return false;
+        if (!read_reg(bench, ram_byte, &value)) return false;
+        if (!expect(bench, "RAM word written after the init", value, 0x600D0000u + uint32_t(variant))) return false;
+        if (!read_reg(bench, slot_byte(kSlotScrub, ks::kRegStatus), &value)) return false;
+        if (!expect(bench, "kite_scrub STATUS.INIT_BUSY after the init", (value >> 8) & 1u, 0)) return false;
+        if (!expect_no_fault(bench)) return false;
+        std::printf("  %s: CTRL write granted in cycle %lld, core_rst %lld .. %lld, init %lld .. %lld\n",
+                    requests_in_reset ? "core requesting in reset" : "core dropping its request", (long long)grant,
+                    (long long)rst_rise, (long long)rst_fall, (long long)init_fall, (long long)init_rise);
+    }
+    return true;
+}
+
+bool reset_init_paused_ram() { return reset_init_paused("reset_init_paused_ram", false, 20); }
+bool reset_init_paused_apb() { return reset_init_paused("reset_init_paused_apb", true, 22); }
+
+// The loader's core-reset request (SYSCTL) due at points of a paused read: core_rst rises
+// only in the cycle after the read's grant (the table and the timing diagram of section
+// "Core reset"); the core drops its request in reset; the host's clear releases it one
+// cycle later, and it runs again. Targets: the system port with wait states, a block
+// register (slot 0), slot 4 with wait states.
+bool loader_reset_paused() {
+    Bench bench("loader_reset_paused", 24);
+    if (!start_directed(bench)) return false;
+    Loader loader{bench.host};
+    // Leave Test-Logic-Reset, so that every SYSCTL scan below starts in Run-Test/Idle.
+    loader.status();
+    if (!bench.run_host()) return false;
+    int64_t due = -1, rise = -1, clear = -1, release = -1;
+    bool prev_req = bench.seen.core_rst_req, prev_rst = bench.seen.core_rst;
+    std::vector<int64_t> grants;
+    bench.after_edge = [&] {
+        const int64_t now = int64_t(bench.cycle) - 1;
+        if (bench.seen.core_rst_req && !prev_req && due < 0) due = now;
+        if (!bench.seen.core_rst_req && prev_req && clear < 0) clear = now;
+        if (bench.seen.core_rst && !prev_rst && rise < 0) rise = now;
+        if (!bench.seen.core_rst && prev_rst && release < 0) release = now;
+        if (bench.core_req.valid && bench.seen.core_grant) grants.push_back(now);
+        prev_req = bench.seen.core_rst_req;
+        prev_rst = bench.seen.core_rst;
+    };
+    auto reset_marks = [&] {
+        due = rise = clear = release = -1;
+        grants.clear();
+    };
+    // TCK runs on a grid of four clk cycles: a scan started in a cycle that is a multiple
+    // of four lands its Update-DR, and the request in the clk domain, a fixed number of
+    // cycles later.
+    auto aligned_start = [&]() -> bool {
+        if (!bench.run(1)) return false;
+        while (bench.cycle % 4 != 0) {
+            if (!bench.step()) return false;
+        }
+        return true;
+    };
+    auto release_core = [&]() -> bool {
+        loader.sysctl(false, true);
+        if (!bench.run_host()) return false;
+        if (!bench.run_until(200, [&] { return release >= 0; }, "core_rst to fall after the clear")) return false;
+        if (!expect_cycle(bench, "core_rst fell after the host's clear", release, clear + 1)) return false;
+        return bench.run(bench.params.delay + 2);
+    };
+    // Calibration with the core idle: the request is due a fixed number of cycles after
+    // the scan starts, and core_rst rises in the next cycle (no paused access).
+    reset_marks();
+    if (!aligned_start()) return false;
+    const int64_t host_start = int64_t(bench.cycle);
+    loader.sysctl(true, false);
+    if (!bench.run_host()) return false;
+    if (!bench.run_until(50, [&] { return rise >= 0; }, "core_rst after the loader's request")) return false;
+    const int64_t due_after_start = due - host_start;
+    if (!expect_cycle(bench, "core_rst rose with the core idle", rise, due + 1)) return false;
+    if (!release_core()) return false;
+
+    // 40 wait states, fewer where the guard's limit is lower (the small build), so that no
+    // read reaches the abort.
+    const uint32_t sys_waits = std::min<uint32_t>(40, uint32_t(bench.params.timeout) - 4);
+    const uint32_t slot4_waits = 3;
+    struct Target {
+        const char* name;
+        uint32_t byte;
+        int grant_at;   // cycle of a read's grant, counted from its first cycle
+        uint32_t data;  // what the read returns
+    };
+    const uint32_t sys_byte = 0x40000020u;
+    const Target targets[] = {
+        {"system port", sys_byte, int(sys_waits), (sys_byte >> 2) * 0x9E3779B1u},
+        {"APB slot 0 (kite_scrub ID)", slot_byte(kSlotScrub, ks::kRegId), 2, ks::kIdValue},
+        {"APB slot 4", slot_byte(kSlotExt, 0x40), 2 + int(slot4_waits), 0xA5000040u},
+    };
+    bench.sys.wait_lo = bench.sys.wait_hi = sys_waits;
+    bench.apb.wait_lo = bench.apb.wait_hi = slot4_waits;
+    // The peripheral draws its wait states at a grant: one read sets them.
+    uint32_t value = 0;
+    if (!read_reg(bench, sys_byte, &value)) return false;
+    const uint64_t setup_only_before = bench.apb.setup_only, ended_before = bench.apb.ended_early;
+    uint64_t points = 0, last_ungranted = 0, grant_points = 0;
+    for (const Target& target : targets) {
+        const int length = target.grant_at + 1;
+        std::vector<int> offsets = {0, 1, target.grant_at / 2, target.grant_at - 1, target.grant_at};
+        std::sort(offsets.begin(), offsets.end());
+        offsets.erase(std::unique(offsets.begin(), offsets.end()), offsets.end());
+        for (int offset : offsets) {
+            reset_marks();
+            if (!aligned_start()) return false;
+            const int64_t start = int64_t(bench.cycle);
+            loader.sysctl(true, false);
+            // The due cycle falls at this offset of the second of back-to-back reads.
+            const int64_t reads_from = start + due_after_start - offset - length;
+            if (reads_from <= start) return bench.fail("the sweep cannot place the reads before the request");
+            while (int64_t(bench.cycle) < reads_from) {
+                if (!bench.step()) return false;
+            }
+            for (int read = 0; read < 4; ++read) {
+                if (!queue_access(bench, plain_access(target.byte, 0, 0))) return false;
+            }
+            if (!bench.run_host()) return false;
+            if (!bench.run_until(400, [&] { return rise >= 0; }, "core_rst after the loader's request")) return false;
+            char what[160];
+            std::snprintf(what, sizeof what, "%s, request due at offset %d of a read: the loader's request", target.name,
+                          offset);
+            if (!expect_cycle(bench, what, due, reads_from + length + offset)) return false;
+            std::snprintf(what, sizeof what, "%s, request due at offset %d of a paused read: core_rst rose", target.name,
+                          offset);
+            if (!expect_cycle(bench, what, rise, reads_from + 2 * length)) return false;
+            if (grants.size() < 2) return bench.fail(std::string(target.name) + ": the two reads were not granted");
+            std::snprintf(what, sizeof what, "%s: the first read's grant", target.name);
+            if (!expect_cycle(bench, what, grants[0], reads_from + target.grant_at)) return false;
+            std::snprintf(what, sizeof what, "%s: the second read's grant", target.name);
+            if (!expect_cycle(bench, what, grants[1], reads_from + length + target.grant_at)) return false;
+            if (grants.size() != 2) return bench.fail(std::string(target.name) + ": a read granted after the core's reset");
+            if (!release_core()) return false;
+            // The core runs again: the same read, answered as before.
+            if (!read_reg(bench, target.byte, &value)) return false;
+            if (!expect(bench, (std::string(target.name) + " read after the release").c_str(), value, target.data)) return false;
+            if (bench.seen.fault) return bench.fail(std::string(target.name) + ": guard fault after the reset");
+            ++points;
+            last_ungranted += offset == target.grant_at - 1;
+            grant_points += offset == target.grant_at;
+        }
+    }
+    bench.after_edge = nullptr;
+    bench.sys.wait_lo = bench.sys.wait_hi = 0;
+    bench.apb.wait_lo = bench.apb.wait_hi = 0;
+    if (!expect_no_fault(bench)) return false;
+    const uint64_t setup_only = bench.apb.setup_only - setup_only_before;
+    const uint64_t ended_early = bench.apb.ended_early - ended_before;
+    figure("loader's core reset due in a paused read: core_rst after the grant, points", double(points),
+           "all", points > 0 && last_ungranted == 3 && grant_points == 3);
+    figure("loader's core reset: slot 4 SETUP cycles without their ACCESS", double(setup_only), "0", setup_only == 0);
+    figure("loader's core reset: slot 4 transfers ended before PREADY", double(ended_early), "0", ended_early == 0);
+    return !bench.failed();
+}
+
+// A hold break in the bridge's SETUP cycle of slot 0: the core moves its paused read of
+// kite_scrub CE_THRESHOLD to RAM word 900, or to the system port, and is granted there in
+// that cycle; in the next cycle it presents nothing, or another RAM read. The guard flags
+// PROTOCOL; slot 0's ACCESS follows its SETUP (kite_scrub's bound APB checker), its result
+// is discarded: no grant, no bus error.
+bool hold_break_after_setup() {
+    struct Variant {
+        const char* name;
+        bool to_sys;
+        bool next_request;
+    };
+    const Variant variants[] = {{"moved to RAM, port idle next", false, false},
+                                {"moved to the system port, port idle next", true, false},
+                                {"moved to RAM, another RAM read next", false, true}};
+    uint64_t ok_variants = 0;
+    for (const Variant& variant : variants) {
+        Bench bench(std::string("hold_break_after_setup (") + variant.name + ")", 26);
+        if (!start_directed(bench)) return false;
+        const uint32_t words = bench.ram.words();
+        const uint32_t ram_word = 900 & (words - 1);
+        const uint32_t next_word = (ram_word + 4) & (words - 1);
+        const uint32_t sys_word = 0x40000100u >> 2;
+        bench.load_word(ram_word, 0x09000900u);
+        bench.load_word(next_word, 0x09040904u);
+        tb::DirectedAccess moved = plain_access(slot_byte(kSlotScrub, ks::kRegCeThreshold), 0, 0);
+        moved.break_after = 0;
+        moved.how = tb::HoldBreak::kAddress;
+        moved.new_addr = variant.to_sys ? sys_word : ram_word;
+        const uint64_t sys_before = bench.sys.accesses;
+        const int64_t start = int64_t(bench.cycle);
+        std::vector<int64_t> grants;
+        std::vector<uint32_t> rdata;
+        bool data_phase = false;
+        bench.after_edge = [&] {
+            if (data_phase) rdata.push_back(bench.seen.core_rdata);
+            data_phase = bench.core_req.valid && bench.seen.core_grant;
+            if (data_phase) grants.push_back(int64_t(bench.cycle) - 1 - start);
+        };
+        if (!queue_access(bench, moved)) return false;
+        if (variant.next_request && !queue_access(bench, plain_access(next_word << 2, 0, 0))) return false;
+        if (!bench.run(12)) return false;
+        bench.after_edge = nullptr;
+        const size_t want_grants = variant.next_request ? 2 : 1;
+        if (grants.size() != want_grants || rdata.size() != want_grants) {
+            return bench.fail(std::string(variant.name) + ": wrong number of core grants");
+        }
+        if (!expect_cycle(bench, "the moved request's grant (cycle 1 of the access)", grants[0], 1)) return false;
+        const uint32_t moved_data = variant.to_sys ? sys_word * 0x9E3779B1u : 0x09000900u;
+        if (!expect(bench, "the moved request's read data", rdata[0], moved_data)) return false;
+        if (variant.next_request) {
+            if (!expect_cycle(bench, "the next request's grant", grants[1], 2)) return false;
+            if (!expect(bench, "the next request's read data", rdata[1], 0x09040904u)) return false;
+        }
+        if (variant.to_sys && bench.sys.accesses != sys_before + 1) return bench.fail("the system port did not serve the moved read");
+        if (!bench.seen.fault || bench.seen.fault_code != tb::kFaultProtocol) {
+            return bench.fail(std::string(variant.name) + ": the guard did not flag PROTOCOL");
+        }
+        // The discarded transfer left no bus error and changed nothing.
+        uint32_t value = 0;
+        if (!read_reg(bench, slot_byte(kSlotRegs, kRegBuserrStatus), &value)) return false;
+        if (!expect(bench, "BUSERR_STATUS after the hold break", value, 0)) return false;
+        if (!read_reg(bench, slot_byte(kSlotScrub, ks::kRegCeThreshold), &value)) return false;
+        if (!expect(bench, "kite_scrub CE_THRESHOLD after the hold break", value, 0)) return false;
+        if (bench.seen.fault_code != tb::kFaultProtocol) return bench.fail("the first fault is not PROTOCOL");
+        ++ok_variants;
+    }
+    figure("hold break after slot 0's SETUP: PROTOCOL, moved request served, ACCESS kept", double(ok_variants), "3",
+           ok_variants == 3);
+    return true;
+}
+
+// Reads from the reset vector on: word 0 first after every reset, the next word at every
+// grant, over 64 words.
+class FetchCore : public tb::CoreDriver {
+public:
+    tb::CoreRequest request() override {
+        tb::CoreRequest req;
+        req.valid = true;
+        req.addr = pc_;
+        return req;
+    }
+    void edge(bool grant, uint32_t) override {
+        if (grant) pc_ = (pc_ + 1) % 64;
+    }
+    void on_reset() override { pc_ = 0; }
+
+private:
+    uint32_t pc_ = 0;
+};
+
+// A core held in reset that presents its reset-vector fetch in every cycle through the
+// reset init, as a Plasma-class core does: the guard sees no request until core_rst falls
+// (cycle N+1 after rst falls), so nothing is aborted and nothing faults.
+bool reset_core_requesting() {
+    Bench bench("reset_core_requesting", 28);
+    bench.set_cores([] { return new FetchCore(); });
+    bench.primary.requests_in_reset = true;
+    bench.shadow.requests_in_reset = true;
+    const int64_t words = bench.ram.words();
+    int64_t rst_fall = -1, init_rise = -1, release = -1, first_grant = -1;
+    bool prev_rst = true;
+    std::string held_error;
+    bench.after_edge = [&] {
+        const int64_t now = int64_t(bench.cycle) - 1;
+        if (bench.rst) {
+            prev_rst = true;
+            return;
+        }
+        if (prev_rst) {
+            // rst fell: the marks restart (the power-up sequence has one release).
+            rst_fall = now;
+            init_rise = release = first_grant = -1;
+            held_error.clear();
+        }
+        prev_rst = false;
+        if (init_rise < 0 && bench.seen.init_done) init_rise = now;
+        if (release < 0 && !bench.seen.core_rst) release = now;
+        if (first_grant < 0 && bench.seen.core_grant) first_grant = now;
+        if (release < 0 && held_error.empty()) {
+            if (!bench.core_req.valid) {
+                held_error = "the core does not request in reset";
+            } else if (bench.seen.core_grant) {
+                held_error = "the core granted while held in reset";
+            } else if (!bench.seen.core_pause) {
+                held_error = "s_core_pause low for the held core's request";
+            }
+            if (!held_error.empty()) held_error += " (cycle " + std::to_string(now) + ")";
+        }
+    };
+    if (!bench.start()) return false;
+    if (!bench.run_until(8 * words + 400, [&] { return release >= 0; }, "the core's release after the reset init")) return false;
+    if (!bench.run(400)) return false;
+    bench.after_edge = nullptr;
+    if (!held_error.empty()) return bench.fail(held_error);
+    if (!expect_cycle(bench, "init_done rose", init_rise, rst_fall + words)) return false;
+    if (!expect_cycle(bench, "core_rst fell", release, rst_fall + words + 1)) return false;
+    if (!expect_cycle(bench, "the core's first grant (its first request at the guard)", first_grant, release)) return false;
+    if (bench.seen.fault || bench.seen.trace_frozen) return bench.fail("guard fault after the reset init");
+    // The guard's own record, through the loader: no fault, no abort, no wait to the limit.
+    Loader loader{bench.host};
+    const uint32_t offsets[] = {tb::kRegFaultStatus, tb::kRegCounter + 3, tb::kRegMaxWait};
+    std::vector<int> scans;
+    for (uint32_t offset : offsets) scans.push_back(loader.access(jtag::kOpRead, kGuardRegWindow | offset, 0));
+    scans.push_back(loader.poll());
+    if (!bench.run_host()) return false;
+    uint32_t values[3] = {};
+    for (int i = 0; i < 3; ++i) {
+        const jtag::Captured cap = jtag::decode_access(bench.host.result(scans[i + 1]));
+        if (cap.state != jtag::kAccDone || cap.resp != jtag::kRespOkay) return bench.fail("guard register read not answered OKAY");
+        values[i] = cap.data;
+    }
+    if (!expect(bench, "guard FAULT_STATUS", values[0], 0)) return false;
+    if (!expect(bench, "guard CNT_ABORT", values[1], 0)) return false;
+    figure("core requesting through the reset init: guard aborts", double(values[1]), "0", values[1] == 0);
+    figure("core requesting through the reset init: longest wait (MAX_WAIT)", double(values[2]), "< TIMEOUT",
+           values[2] < uint32_t(bench.params.timeout));
+    figure("core requesting through the reset init: cycles from rst falling to the first grant",
+           double(first_grant - rst_fall), "N + 1", first_grant == rst_fall + words + 1);
+    return !bench.failed();
+}
+
+// The host's first scan after a system reset is an ACCESS of RAM word 500, launched while
+// the init runs: it waits for the init (no grant, nothing at the guard), is accepted in the
+// first cycle with init_done high and performed in the next, and answers OKAY.
+bool loader_during_init() {
+    constexpr uint32_t kWord = 500;
+    constexpr uint32_t kData = 0x5000C0DEu;
+    uint64_t ok_variants = 0;
+    for (int variant = 0; variant < 2; ++variant) {
+        const bool write = variant == 0;
+        Bench bench(std::string("loader_during_init (") + (write ? "write" : "read") + ")", 30 + variant);
+        if (kWord >= bench.ram.words()) return bench.fail("RAM word 500 is outside this build's RAM");
+        int64_t rst_fall = -1, init_rise = -1, launch = -1, performed = -1;
+        bool launch_in_init = false, prev_rst = true;
+        bench.after_edge = [&] {
+            const int64_t now = int64_t(bench.cycle) - 1;
+            if (bench.rst) {
+                prev_rst = true;
+                return;
+            }
+            if (prev_rst) rst_fall = now;
+            prev_rst = false;
+            if (init_rise < 0 && bench.seen.init_done) init_rise = now;
+            if (launch < 0 && bench.seen.dbg_req) {
+                launch = now;
+                launch_in_init = !bench.seen.init_done;
+            }
+            // The loader's access at the RAM port, after the init's own write of the word.
+            if (init_rise >= 0 && performed < 0 && bench.seen.ram_req && bench.seen.ram_grant &&
+                bench.seen.ram_addr == kWord && (bench.seen.ram_we == 0xF) == write) {
+                performed = now;
+            }
+        };
+        if (!bench.start()) return false;
+        Loader loader{bench.host};
+        loader.access(write ? jtag::kOpWrite : jtag::kOpRead, kWord, write ? kData : 0);
+        if (!bench.run_host()) return false;
+        if (!bench.run_until(4 * bench.ram.words() + 400, [&] { return init_rise >= 0; }, "init_done")) return false;
+        if (!bench.run(20)) return false;
+        const int collect = loader.poll();
+        if (!bench.run_host()) return false;
+        bench.after_edge = nullptr;
+        if (launch < 0 || !launch_in_init) return bench.fail("the loader's access was not launched during the init");
+        const jtag::Captured cap = jtag::decode_access(bench.host.result(collect));
+        if (cap.state != jtag::kAccDone || cap.resp != jtag::kRespOkay || cap.addr != kWord) {
+            char text[160];
+            std::snprintf(text, sizeof text, "the %s of word 500: state %u resp %u addr 0x%x, expected DONE OKAY",
+                          write ? "write" : "read", cap.state, cap.resp, cap.addr);
+            return bench.fail(text);
+        }
+        // Read data: the init's zero (it erased the word before the read was performed).
+        if (!expect(bench, "the loader's response data", cap.data, 0)) return false;
+        if (!expect_cycle(bench, "the loader's access performed at the RAM port", performed, init_rise + 1)) return false;
+        if (write) {
+            if (!expect(bench, "RAM word 500 in the banks", bench.ram_data(kWord << 2), kData)) return false;
+            loader.access(jtag::kOpRead, kWord, 0);
+            const int back = loader.poll();
+            if (!bench.run_host()) return false;
+            const jtag::Captured read_back = jtag::decode_access(bench.host.result(back));
+            if (read_back.state != jtag::kAccDone || read_back.resp != jtag::kRespOkay) {
+                return bench.fail("read-back of word 500 not answered OKAY");
+            }
+            if (!expect(bench, "RAM word 500 read back through the loader", read_back.data, kData)) return false;
+        }
+        if (bench.seen.fault || bench.seen.trace_frozen) return bench.fail("guard fault after the loader's access");
+        std::printf("  %s: rst fell in cycle %lld, launched in %lld, init_done %lld, performed %lld\n",
+                    write ? "write" : "read", (long long)rst_fall, (long long)launch, (long long)init_rise,
+                    (long long)performed);
+        ++ok_variants;
+    }
+    figure("loader access during the init: waited, performed, OKAY", double(ok_variants), "2", ok_variants == 2);
+    return true;
+}
+
+// Core pause cycles of one APB access (the specification's targets): a zero-wait access 2,
+// an error completion 1, PSLVERR after W wait states 2 + W.
+bool apb_pause_figures() {
+    Bench bench("apb_pause_figures", 32);
+    if (!start_directed(bench)) return false;
+    AccessResult result;
+    if (!core_access(bench, slot_byte(kSlotRegs, kRegId), 0, 0, &result)) return false;
+    if (!expect(bench, "ID", result.rdata, kIdValue)) return false;
+    figure("core pause cycles per zero-wait APB access (slot 3 ID read)", double(result.pauses), "2", result.pauses == 2);
+    if (!core_access(bench, slot_byte(7, 0x20), 0, 0, &result)) return false;
+    figure("core pause cycles per unmapped-slot access", double(result.pauses), "1", result.pauses == 1);
+    if (!core_access(bench, slot_byte(kSlotExt, 0x10), 0x3, 0x0000BEEFu, &result)) return false;
+    figure("core pause cycles per sub-word write to the APB window", double(result.pauses), "1", result.pauses == 1);
+    if (!write_reg(bench, slot_byte(kSlotRegs, kRegBuserrStatus), 1)) return false;
+    for (uint32_t waits : {0u, 1u, 3u}) {
+        bench.apb.wait_lo = bench.apb.wait_hi = waits;
+        if (!core_access(bench, slot_byte(kSlotExt, 0x900), 0, 0, &result)) return false;
+        bench.apb.wait_lo = bench.apb.wait_hi = 0;
+        // It was a PSLVERR completion: read data zero, the bus error recorded.
+        uint32_t status = 0;
+        if (!expect(bench, "read data of a PSLVERR completion", result.rdata, 0)) return false;
+        if (!read_reg(bench, slot_byte(kSlotRegs, kRegBuserrStatus), &status)) return false;
+        if (!expect(bench, "BUSERR_STATUS after PSLVERR", status, 1u | (kKindPslverr << 2))) return false;
+        if (!write_reg(bench, slot_byte(kSlotRegs, kRegBuserrStatus), 1)) return false;
+        char name[100];
+        std::snprintf(name, sizeof name, "core pause cycles per PSLVERR after %u wait states", waits);
+        char target[16];
+        std::snprintf(target, sizeof target, "%u", 2 + waits);
+        figure(name, double(result.pauses), target, result.pauses == 2 + waits);
+    }
+    return !bench.failed();
+}
+
 struct TestCase {
     const char* name;
     bool (*run)();
@@ -1227,6 +1803,13 @@ const TestCase kTests[] = {
     {"ram_errors", ram_errors},       {"lockstep_flip", lockstep_flip},   {"sys_stuck", sys_stuck},
     {"apb_stuck", apb_stuck},         {"apb_errors", apb_errors},         {"directed_cases", directed_cases},
     {"random_mixed", random_mixed},   {"reset_from_random", reset_from_random},
+    {"reset_init_paused_ram", reset_init_paused_ram},
+    {"reset_init_paused_apb", reset_init_paused_apb},
+    {"loader_reset_paused", loader_reset_paused},
+    {"hold_break_after_setup", hold_break_after_setup},
+    {"reset_core_requesting", reset_core_requesting},
+    {"loader_during_init", loader_during_init},
+    {"apb_pause_figures", apb_pause_figures},
 };
 
 }  // namespace
