@@ -307,7 +307,13 @@ its second cycle, so the blocks' register logic never waits for the core
 port's late request and address.
 
 States: IDLE, SETUP, ACCESS, ERROR. *Still requested* means the bridge
-request is high in this cycle (``m_mem_req & bridge_hit``). *Moved* means
+request is high in this cycle (``m_mem_req & bridge_hit``) and, in ACCESS, was
+high in the SETUP cycle too (a flop, *kept*, loaded in SETUP): a request that
+left the window in SETUP is not the transfer's any more, so a request in the
+window in the ACCESS cycle after it (a new request after a moved one was
+granted elsewhere, or a second hold break back into the window) is not
+completed by that ACCESS; the bridge is idle in the next cycle and captures
+it then as a new request. *Moved* means
 ``m_mem_req`` is high but the address has left the bridge's window (a core
 hold break); *aborted* means ``m_mem_req`` is low (the guard's abort, or an
 idle port).
@@ -357,7 +363,7 @@ the transfer is an aborted write, so that every SETUP of the blocks'
 completers is followed by its ACCESS whatever becomes of the port's request (a
 hold break, a moved request granted elsewhere, an idle port).
 ``PADDR``, ``PWRITE`` and ``PWDATA`` are the captured registers. The bridge's
-grant output is ``ACCESS & on & PREADY | ERROR``; the decode takes it only
+grant output is ``ACCESS & on & PREADY & kept | ERROR``; the decode takes it only
 with the bridge request (``m_mem_grant`` term ``bridge request & grant``), so
 a moved request is never granted, and the window compare is not in series a
 second time on the grant's feed-through path. The completion (read data, bus
