@@ -80,9 +80,9 @@ if {[regexp -line {^\s*([0-9]+)\s+[0-9.E+]*\s*cells$} $stat -> cells]} {
 }
 set flops 0
 foreach line [split $stat "\n"] {
-  # Every flop cell of the library, either clock edge: [e][s]df* (dfxtp, dfrtn, dfbbn,
+  # Every flop cell of the library, either clock edge: [e|s|se]df* (dfxtp, dfrtn, dfbbn,
   # edfxtp, sdfxtp and the rest), as flow/signoff_sta.tcl counts the routed ones.
-  if {[regexp {^\s*([0-9]+)\s+.*sky130_fd_sc_hd__e?s?df[a-z]*_} $line -> count]} {
+  if {[regexp {^\s*([0-9]+)\s+.*sky130_fd_sc_hd__(e|s|se)?df[a-z]*_} $line -> count]} {
     incr flops $count
   }
 }

@@ -53,7 +53,7 @@ pnr-check:
 		|| { tail -n 20 $(PNR_DIR)/signoff.log; echo "pnr-check: FAIL, sign-off sta did not finish"; exit 1; }
 	@drc=$$(sed -n 's/.*"detailedroute__route__drc_errors": *\([0-9][0-9]*\).*/\1/p' $(PNR_LOGS)/5_2_route.json | tail -n 1); \
 	cells=$$(sed -n 's/^ *\([0-9][0-9]*\) *[0-9.E+]* *cells$$/\1/p' $(PNR_REPORTS)/synth_stat.txt); \
-	flops=$$(awk '/sky130_fd_sc_hd__e?s?df[a-z]*_/ {sum += $$1} END {print sum + 0}' \
+	flops=$$(awk '/sky130_fd_sc_hd__(e|s|se)?df[a-z]*_/ {sum += $$1} END {print sum + 0}' \
 		$(PNR_REPORTS)/synth_stat.txt); \
 	test -n "$$drc" || { echo "pnr-check: FAIL, no router DRC count in 5_2_route.json"; exit 1; }; \
 	test -n "$$cells" || { echo "pnr-check: FAIL, no cell count in synth_stat.txt"; exit 1; }; \

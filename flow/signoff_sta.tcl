@@ -131,7 +131,7 @@ foreach inst [$block getInsts] {
   if {[$master getType] ne "CORE"} { continue }
   if {[regexp {__(fill|tapvpwrvgnd|decap)_} [$master getName]]} { continue }
   incr logic_cells
-  if {[regexp {__e?s?df[a-z]*_} [$master getName]]} { incr flops }
+  if {[regexp {__(e|s|se)?df[a-z]*_} [$master getName]]} { incr flops }
   set logic_area [expr {$logic_area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
 }
 set die [$block getDieArea]
