@@ -31,3 +31,4 @@ rtl/kite_irqmon/sva/ki_regs_sva.sv
 rtl/kite_irqmon/sva/kite_irqmon_sva.sv
 rtl/kite_subsys/sva/kss_decode_sva.sv
 rtl/kite_subsys/sva/kss_apb_bridge_sva.sv
+rtl/kite_subsys/sva/kss_reset_sva.sv

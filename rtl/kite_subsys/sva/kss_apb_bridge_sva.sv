@@ -1,6 +1,7 @@
 // Bound checker for kss_apb_bridge, from the specification's "APB bridge": the AMBA 3 APB
-// sequence, address and data stable through ACCESS, one transfer per request, the grant
-// only at a completion, and a withdrawn request ended in its own cycle.
+// sequence (every SETUP of slots 0..3 with its ACCESS unless the write is aborted), address
+// and data stable through ACCESS, one transfer per request, the grant only at a completion,
+// and a withdrawn request ended in its own cycle.
 module kss_apb_bridge_sva #(
     parameter integer ADDR_W = 30
 ) (
@@ -8,6 +9,7 @@ module kss_apb_bridge_sva #(
     input wire rst,
     input wire s_req,
     input wire s_port_req,
+    input wire s_core_req,
     input wire [ADDR_W-1:0] s_addr,
     input wire [3:0] s_we,
     input wire s_grant,
@@ -38,6 +40,11 @@ module kss_apb_bridge_sva #(
   assign sel_pready  = |(m_apb_pready & m_apb_psel);
   assign sel_pslverr = |(m_apb_pslverr & m_apb_psel);
 
+  // The guard's abort: the port's request low with the core's request at the guard high (a
+  // low port request with the core's low is an idle port or a dropped paused request).
+  logic port_abort;
+  assign port_abort = !s_port_req && s_core_req;
+
   // Bus values of the previous cycle, and whether the request on the port already had its
   // SETUP (set by a SETUP, cleared by a grant or a withdrawal).
   logic [4:0] last_psel_reg;
@@ -47,7 +54,13 @@ module kss_apb_bridge_sva #(
   logic last_setup_reg;
   logic last_waiting_reg;
   logic last_read_done_reg;
+  logic last_foreign_access_reg;
   logic transfer_open_reg;
+  // The transfer's own request (the specification's kept): the bridge request was high in
+  // the SETUP cycle, and a waiting ACCESS keeps it. A request in the window in an ACCESS
+  // after a SETUP without it (a new one after a moved request) is not this transfer's.
+  logic transfer_kept_reg;
+  logic own_request;
   logic last_req_reg;
   logic [3:0] last_we_reg;
   always_ff @(posedge clk) begin
@@ -57,11 +70,16 @@ module kss_apb_bridge_sva #(
     last_pwdata_reg <= m_apb_pwdata;
     last_setup_reg <= !rst && apb_setup;
     last_waiting_reg <= !rst && (apb_setup || apb_access && !sel_pready);
-    last_read_done_reg <= !rst && apb_access && sel_pready && !m_apb_pwrite && !sel_pslverr;
+    last_read_done_reg <= !rst && own_request && apb_access && sel_pready && !m_apb_pwrite &&
+        !sel_pslverr;
+    last_foreign_access_reg <= !rst && apb_access && !transfer_kept_reg;
+    transfer_kept_reg <= !rst && ((apb_setup && s_req) ||
+        (apb_access && !sel_pready && transfer_kept_reg));
     transfer_open_reg <= !rst && s_req && !s_grant && (transfer_open_reg || apb_setup);
     last_req_reg <= !rst && s_req;
     last_we_reg <= s_we;
   end
+  assign own_request = s_req && transfer_kept_reg;
 
   a_penable_with_psel :
   assert property (@(posedge clk) disable iff (!seen_reset_reg)
@@ -72,14 +90,24 @@ module kss_apb_bridge_sva #(
   assert property (@(posedge clk) disable iff (!seen_reset_reg) $onehot0(m_apb_psel))
   else $error("bridge: PSEL %b selects several slots", m_apb_psel);
 
-  // A SETUP is followed by its ACCESS, or the request has ended; a waiting ACCESS goes on
-  // until PREADY or the request ends.
-  a_setup_then_access :
+  // A SETUP of slots 0..3 is followed by its ACCESS whatever became of the port's request
+  // (hold break, moved request granted elsewhere, idle port), except an aborted write, whose
+  // ACCESS is withheld so that it reaches no register.
+  a_internal_setup_then_access :
   assert property (@(posedge clk) disable iff (!seen_reset_reg)
-      last_setup_reg |-> (apb_access && (m_apb_psel == last_psel_reg)) ||
-                         (!s_port_req && (m_apb_psel == 5'b00000)) ||
-                         (last_psel_reg[4] && !s_req && (m_apb_psel == 5'b00000)))
-  else $error("bridge: SETUP not followed by its ACCESS");
+      (last_setup_reg && !last_psel_reg[4]) |->
+      ((last_pwrite_reg && port_abort) ? (m_apb_psel == 5'b00000) && !m_apb_penable :
+                                         apb_access && (m_apb_psel == last_psel_reg)))
+  else $error("bridge: SETUP of slots 0..3 not followed by its ACCESS, or an aborted write sent");
+
+  // Slot 4's SETUP is followed by its ACCESS while still requested; an abort, an idle port or
+  // a move ends the transfer.
+  a_external_setup_then_access :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg)
+      (last_setup_reg && last_psel_reg[4]) |->
+      (s_req ? apb_access && (m_apb_psel == last_psel_reg) :
+               (m_apb_psel == 5'b00000) && !m_apb_penable))
+  else $error("bridge: SETUP of slot 4 not followed by its ACCESS, or kept without the request");
 
   a_access_holds :
   assert property (@(posedge clk) disable iff (!seen_reset_reg)
@@ -88,6 +116,7 @@ module kss_apb_bridge_sva #(
                      (m_apb_pwdata == last_pwdata_reg))
   else $error("bridge: ACCESS without its SETUP, or address or data changed in it");
 
+  // A waiting ACCESS goes on until PREADY or the request ends.
   a_waiting_access_continues :
   assert property (@(posedge clk) disable iff (!seen_reset_reg)
       (last_waiting_reg && !last_setup_reg) |-> apb_access || !s_req)
@@ -97,12 +126,16 @@ module kss_apb_bridge_sva #(
   assert property (@(posedge clk) disable iff (!seen_reset_reg) apb_setup |-> !transfer_open_reg)
   else $error("bridge: second SETUP for one request");
 
-  // Only the guard's abort (or an idle port) ends every slot's transfer; a request that a
-  // hold break moved out of the window ends slot 4's, while slots 0..3 get their ACCESS.
-  a_no_bus_without_port_request :
+  // No transfer starts in the guard's abort or an idle cycle, and no write's ACCESS is sent
+  // in the abort cycle; a read's ACCESS of slots 0..3 is (a register read changes nothing).
+  a_no_setup_without_port_request :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg) !s_port_req |-> !apb_setup)
+  else $error("bridge: SETUP in the guard's abort or an idle cycle");
+
+  a_no_write_access_in_abort :
   assert property (@(posedge clk) disable iff (!seen_reset_reg)
-      !s_port_req |-> (m_apb_psel == 5'b00000) && !m_apb_penable)
-  else $error("bridge: bus phase in the guard's abort or an idle cycle");
+      port_abort |-> !(apb_access && m_apb_pwrite))
+  else $error("bridge: a write's ACCESS sent in the guard's abort cycle");
 
   // The decode qualifies the bridge's grant with the bridge's request (its own checker).
   a_no_event_without_request :
@@ -118,6 +151,13 @@ module kss_apb_bridge_sva #(
   assert property (@(posedge clk) disable iff (!seen_reset_reg) apb_setup |-> last_req_reg)
   else $error("bridge: SETUP without a request in the cycle before");
 
+  // An ACCESS for a request that left the window in SETUP ends the transfer; a request in
+  // the window then is captured anew from the next cycle.
+  a_idle_after_foreign_access :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg)
+      last_foreign_access_reg |-> state_reg == 2'd0)
+  else $error("bridge: not idle after an ACCESS whose request had left the window");
+
   // Only an internal slot's SETUP for a moved request goes on to its ACCESS.
   a_idle_after_withdrawal :
   assert property (@(posedge clk) disable iff (!seen_reset_reg)
@@ -131,7 +171,7 @@ module kss_apb_bridge_sva #(
 
   a_grant_at_completion :
   assert property (@(posedge clk) disable iff (!seen_reset_reg)
-      s_grant |-> (apb_access && sel_pready) ||
+      s_grant |-> (apb_access && sel_pready && transfer_kept_reg) ||
                   ((m_apb_psel == 5'b00000) && (state_reg == 2'd3) && (err_valid || !s_req)))
   else $error("bridge: grant without a completion");
 
@@ -144,6 +184,23 @@ module kss_apb_bridge_sva #(
   assert property (@(posedge clk) disable iff (!seen_reset_reg)
       !last_read_done_reg |-> s_rdata == 32'd0)
   else $error("bridge: read data outside the data phase of a read");
+
+  c_internal_access_port_idle :
+  cover property (@(posedge clk) disable iff (!seen_reset_reg)
+      last_setup_reg && !last_psel_reg[4] && apb_access && !s_port_req && !s_core_req);
+
+  c_aborted_write_withheld :
+  cover property (@(posedge clk) disable iff (!seen_reset_reg)
+      last_setup_reg && !last_psel_reg[4] && last_pwrite_reg && port_abort &&
+      (m_apb_psel == 5'b00000));
+
+  c_read_access_in_abort :
+  cover property (@(posedge clk) disable iff (!seen_reset_reg)
+      last_setup_reg && !last_psel_reg[4] && apb_access && !m_apb_pwrite && port_abort);
+
+  c_new_request_after_move :
+  cover property (@(posedge clk) disable iff (!seen_reset_reg)
+      apb_access && !transfer_kept_reg && s_req);
 
   // The word address is checked by the decode's checker.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -160,6 +217,7 @@ bind kss_apb_bridge kss_apb_bridge_sva #(
     .rst(rst),
     .s_req(s_req),
     .s_port_req(s_port_req),
+    .s_core_req(s_core_req),
     .s_addr(s_addr),
     .s_we(s_we),
     .s_grant(s_grant),
