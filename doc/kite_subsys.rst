@@ -731,7 +731,7 @@ Reset and idle
 ==============
 
 Every control flop of the five units resets synchronously with ``rst``: the
-decode's ``dsel`` to none, the bridge to IDLE with its read data zero, the
+decode's ``dsel`` to none, the bridge to IDLE with its read data zero and *kept* low, the
 mask and the bus-error record to zero, ``core_irq`` to low, ``core_rst`` to
 high, the monitor stage's request, grant and lines to zero. The bridge's
 captured slot, address, direction and data are data registers, not reset;

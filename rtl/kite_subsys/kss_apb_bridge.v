@@ -46,6 +46,10 @@ module kss_apb_bridge #(
   reg     [               1:0] state_next;
   reg     [              31:0] rdata_reg;
   wire    [              31:0] rdata_next;
+  // The bridge request was still there in SETUP: only then is a request in ACCESS the
+  // transfer's own (a new one after a moved request must not take the old result).
+  reg                          kept_reg;
+  wire                         transfer_req;
 
   // Captured request: data registers, loaded in every IDLE cycle.
   reg     [        ADDR_W-1:0] addr_reg;
@@ -131,10 +135,12 @@ module kss_apb_bridge #(
 
   // The grant leaves without the window term: the decode qualifies every target's grant
   // with that target's request, so a moved or dropped request is never granted, and the
-  // window's compare stays off this feed-through path. The completion itself needs the
-  // request.
+  // window's compare stays off this feed-through path; kept_reg, a flop, keeps a request
+  // that entered the window after SETUP from taking this transfer's end. The completion
+  // itself needs the transfer's own request.
+  assign transfer_req = s_req & kept_reg;
   assign access_ends = state_access & bus_on & sel_pready;
-  assign access_done = access_ends & s_req;
+  assign access_done = access_ends & transfer_req;
   assign error_done = state_error & s_req;
 
   assign m_apb_psel = bus_on ? slot_reg : 5'b00000;
@@ -143,7 +149,7 @@ module kss_apb_bridge #(
   assign m_apb_paddr = paddr_reg;
   assign m_apb_pwdata = wdata_reg;
 
-  assign s_grant = access_ends | state_error;
+  assign s_grant = (access_ends & kept_reg) | state_error;
   assign rdata_next = (access_done & ~write_reg & ~sel_pslverr) ? sel_prdata : 32'd0;
   assign s_rdata = rdata_reg;
 
@@ -157,7 +163,8 @@ module kss_apb_bridge #(
     case (state_reg)
       KSS_BR_IDLE: state_next = s_req ? (req_ok ? KSS_BR_SETUP : KSS_BR_ERROR) : KSS_BR_IDLE;
       KSS_BR_SETUP: state_next = bus_on ? KSS_BR_ACCESS : KSS_BR_IDLE;
-      KSS_BR_ACCESS: state_next = (bus_on & s_req & ~sel_pready) ? KSS_BR_ACCESS : KSS_BR_IDLE;
+      KSS_BR_ACCESS:
+      state_next = (bus_on & transfer_req & ~sel_pready) ? KSS_BR_ACCESS : KSS_BR_IDLE;
       default: state_next = KSS_BR_IDLE;
     endcase
   end
@@ -166,9 +173,13 @@ module kss_apb_bridge #(
     if (rst) begin
       state_reg <= KSS_BR_IDLE;
       rdata_reg <= 32'd0;
+      kept_reg  <= 1'b0;
     end else begin
       state_reg <= state_next;
       rdata_reg <= rdata_next;
+      if (state_setup) begin
+        kept_reg <= s_req;
+      end
     end
   end
 
