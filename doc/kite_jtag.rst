@@ -1262,7 +1262,8 @@ flop to the first ``kj_sync2_noreset`` flop is a ``tck``-to-``clk`` path
 bounded at 10 ns, which the latency table counts. ``core_rst_req`` and
 ``busy`` leave from flops with the output budget.
 
-All state is in flops, about 330 (the 68-bit shift register, the 5-bit IR, the
+All state is in flops, about 370, 38 of them on the falling edge of ``tck``
+(367 synthesized, ``make synth-kite_jtag``; the 68-bit shift register, the 5-bit IR, the
 holder with its 66-bit payload and 32-bit response, the master's 68 bits of
 request and 35 of response, ``busy``, the core-reset request with its two
 synchronizer flops, and two flops per ``sys_status`` bit). No RAM.
