@@ -147,13 +147,16 @@ void Model::compute(const Inputs& in, Internal& x) const {
     x.paddr = paddr;
     x.mapped = slot <= kSlotExt;
     x.subword = first.mem_we != 0 && first.mem_we != 0xF;
+    // Still requested: the bridge request in this cycle and, in ACCESS, in the SETUP cycle too
+    // (kept), so a request that left the window in SETUP is not the transfer's any more.
     // Slot 4 is qualified by still requested in SETUP and ACCESS. Slots 0..3 by m_mem_req in
     // SETUP; in ACCESS only an aborted write (a write, m_mem_req low, the core still
     // requesting at the guard: the guard's abort) drops the phase, so every SETUP of the
     // blocks' completers gets its ACCESS whatever became of the port's request.
+    x.still_requested = x.bridge_req && (bridge_ != BridgeState::kAccess || br_kept_);
     const bool aborted_write = br_write_ && !first.mem_req && out.core_req_held;
     if (br_slot_ >= kSlotExt) {
-        x.on = x.bridge_req;
+        x.on = x.still_requested;
     } else if (bridge_ == BridgeState::kAccess) {
         x.on = !aborted_write;
     } else {
@@ -269,7 +272,9 @@ void Model::compute(const Inputs& in, Internal& x) const {
     }
     x.bridge_grant = false;
     x.bus_error = false;
-    if (bridge_ == BridgeState::kAccess && x.on && x.bridge_req && x.pready) {
+    // The decode's bridge term: the grant output (ACCESS & on & PREADY & kept | ERROR) with the
+    // bridge request; the completion (read data, bus error) needs the request too.
+    if (bridge_ == BridgeState::kAccess && x.on && x.still_requested && x.pready) {
         x.bridge_grant = true;
         if (x.pslverr) {
             x.bus_error = true;
@@ -350,6 +355,7 @@ void Model::step(const Inputs& in) {
         bridge_ = BridgeState::kIdle;
         br_rdata_ = 0;
         br_rdata_known_ = true;
+        br_kept_ = false;
         irq_mask_ = 0;
         buserr_status_ = 0;
         buserr_addr_ = 0;
@@ -394,12 +400,15 @@ void Model::step(const Inputs& in) {
         }
         break;
     case BridgeState::kSetup:
+        br_kept_ = x.bridge_req;
         bridge_ = x.on ? BridgeState::kAccess : BridgeState::kIdle;
         break;
     case BridgeState::kAccess:
-        if (!x.on || !x.bridge_req) {
+        if (!x.on || !x.still_requested) {
             // Slot 4 aborted or moved, or a block's aborted write: the transfer ends unsent.
-            // A block's transfer no longer requested otherwise: its answer is discarded.
+            // A block's transfer no longer requested otherwise, or whose request left the
+            // window in SETUP (a request in the window now is captured in the next cycle,
+            // IDLE): its answer is discarded.
             bridge_ = BridgeState::kIdle;
         } else if (x.pready) {
             br_rdata_ = (!br_write_ && !x.pslverr) ? x.prdata : 0;

@@ -147,6 +147,7 @@ private:
         kl::Inputs lin;
         ki::KiInputs kin;
         bool bridge_req = false;
+        bool still_requested = false;   // the bridge request, and in ACCESS kept as well
         bool on = false;         // the registered phase's qualifier (section "APB bridge")
         int slot = 0;            // slot of the bridge request this cycle
         bool mapped = false;
@@ -180,6 +181,8 @@ private:
     uint32_t br_kind_ = 0;
     uint32_t br_rdata_ = 0;
     bool br_rdata_known_ = true;
+    // *Kept*: the bridge request was high in the SETUP cycle; an ACCESS completes only then.
+    bool br_kept_ = false;
     // The monitor's register stage: the core port (the request as the guard receives it)
     // and the lines one cycle late.
     bool mon_req_ = false;

@@ -1597,6 +1597,107 @@ bool hold_break_after_setup() {
     return true;
 }
 
+// A new request in the APB window in the ACCESS cycle after a hold break (section "APB
+// bridge": in ACCESS, still requested needs the bridge request in the SETUP cycle, kept). The
+// core's paused read of kite_scrub CE_THRESHOLD moves to RAM word 900 in its SETUP cycle and
+// is granted there by the zero-wait RAM (cycle 1, a hold break: PROTOCOL); in cycle 2 the
+// core presents a write of IRQ_MASK, or a read of the ID register. Slot 0's ACCESS in cycle 2
+// is not that request's: the bridge captures it in cycle 3 and grants it in cycle 5. The
+// write is performed (its read-back), the read returns the ID; no bus error is recorded.
+bool hold_break_new_request() {
+    struct Variant {
+        const char* name;
+        bool write;
+    };
+    const Variant variants[] = {{"a write of IRQ_MASK next", true}, {"a read of ID next", false}};
+    constexpr uint32_t kMaskValue = 0x00000122u;   // scrub UE, bus error, ext_irq[0]: all low here
+    constexpr int64_t kNewGrant = 5;               // captured in 3, SETUP in 4, ACCESS in 5
+    uint64_t ok_variants = 0;
+    uint64_t seed = 34;
+    for (const Variant& variant : variants) {
+        Bench bench(std::string("hold_break_new_request (") + variant.name + ")", seed++);
+        if (!start_directed(bench)) return false;
+        const uint32_t words = bench.ram.words();
+        const uint32_t ram_word = 900 & (words - 1);
+        bench.load_word(ram_word, 0x09000900u);
+        const uint32_t mask_byte = slot_byte(kSlotRegs, kRegIrqMask);
+        const uint32_t id_byte = slot_byte(kSlotRegs, kRegId);
+        const uint32_t mask_bits = (1u << (8 + bench.params.ext_irq_w)) - 1;
+        tb::DirectedAccess moved = plain_access(slot_byte(kSlotScrub, ks::kRegCeThreshold), 0, 0);
+        moved.break_after = 0;
+        moved.how = tb::HoldBreak::kAddress;
+        moved.new_addr = ram_word;
+        const tb::DirectedAccess next =
+            variant.write ? plain_access(mask_byte, 0xF, kMaskValue) : plain_access(id_byte, 0, 0);
+        const int64_t start = int64_t(bench.cycle);
+        std::vector<int64_t> grants;
+        std::vector<uint32_t> rdata;
+        bool data_phase = false;
+        bool presented = false;
+        bench.after_edge = [&] {
+            const int64_t now = int64_t(bench.cycle) - 1 - start;
+            if (data_phase) rdata.push_back(bench.seen.core_rdata);
+            data_phase = bench.core_req.valid && bench.seen.core_grant;
+            if (data_phase) grants.push_back(now);
+            if (now == 2) {
+                presented = bench.core_req.valid && bench.core_req.addr == next.req.addr &&
+                            bench.core_req.we == next.req.we;
+            }
+        };
+        if (!queue_access(bench, moved)) return false;
+        if (!queue_access(bench, next)) return false;
+        if (!bench.run(12)) return false;
+        bench.after_edge = nullptr;
+        // Every check runs and every failed one is printed; the first fails the variant, after the
+        // read-backs (the bench runs no cycle once failed).
+        std::vector<std::string> failed_checks;
+        auto check = [&](bool met, const std::string& what) {
+            if (met) return;
+            std::printf("  check failed (%s): %s\n", variant.name, what.c_str());
+            failed_checks.push_back(what);
+        };
+        auto hex = [](uint32_t value) {
+            char text[16];
+            std::snprintf(text, sizeof text, "0x%08x", value);
+            return std::string(text);
+        };
+        check(grants.size() == 2 && rdata.size() == 2,
+              "core grants " + std::to_string(grants.size()) + ", expected 2 (the moved read, the next request)");
+        check(!grants.empty() && grants[0] == 1, "the moved request's grant not in cycle 1 of the access");
+        check(!rdata.empty() && rdata[0] == 0x09000900u, "the moved request's read data is not RAM word 900's");
+        check(presented, "the next request was not presented in cycle 2");
+        if (!variant.write) {
+            check(rdata.size() >= 2 && rdata[1] == kIdValue,
+                  "the next read's data " + (rdata.size() >= 2 ? hex(rdata[1]) : std::string("none")) +
+                      ", expected the ID " + hex(kIdValue));
+        }
+        check(grants.size() >= 2 && grants[1] == kNewGrant,
+              "the next request granted in cycle " + (grants.size() >= 2 ? std::to_string(grants[1]) : std::string("none")) +
+                  ", expected cycle " + std::to_string(kNewGrant) + " (captured after slot 0's ACCESS)");
+        check(bench.seen.fault && bench.seen.fault_code == tb::kFaultProtocol,
+              "the guard did not flag PROTOCOL for the hold break");
+        uint32_t value = 0;
+        if (variant.write) {
+            if (!read_reg(bench, mask_byte, &value)) return false;
+            check(value == (kMaskValue & mask_bits),
+                  "IRQ_MASK read back " + hex(value) + ", expected " + hex(kMaskValue & mask_bits) + " (the write lost)");
+        }
+        if (!read_reg(bench, slot_byte(kSlotRegs, kRegBuserrStatus), &value)) return false;
+        check(value == 0, "BUSERR_STATUS " + hex(value) + " after the hold break, expected 0");
+        if (!read_reg(bench, slot_byte(kSlotScrub, ks::kRegCeThreshold), &value)) return false;
+        check(value == 0, "kite_scrub CE_THRESHOLD " + hex(value) + " after the hold break, expected 0");
+        check(bench.seen.fault_code == tb::kFaultProtocol, "the first fault is not PROTOCOL");
+        if (failed_checks.empty()) {
+            ++ok_variants;
+        } else {
+            bench.fail(std::string(variant.name) + ": " + failed_checks.front());
+        }
+    }
+    figure("hold break, new APB request in the ACCESS cycle: captured, granted in cycle 5, right result",
+           double(ok_variants), "2", ok_variants == 2);
+    return ok_variants == 2;
+}
+
 // Reads from the reset vector on: word 0 first after every reset, the next word at every
 // grant, over 64 words.
 class FetchCore : public tb::CoreDriver {
@@ -1807,6 +1908,7 @@ const TestCase kTests[] = {
     {"reset_init_paused_apb", reset_init_paused_apb},
     {"loader_reset_paused", loader_reset_paused},
     {"hold_break_after_setup", hold_break_after_setup},
+    {"hold_break_new_request", hold_break_new_request},
     {"reset_core_requesting", reset_core_requesting},
     {"loader_during_init", loader_during_init},
     {"apb_pause_figures", apb_pause_figures},

@@ -41,7 +41,7 @@ KSS_PARAMS_delay0 := DELAY=0 EXT_IRQ_W=1
 KSS_PARAMS_small := RAM_BYTES_LOG2=10 TIMEOUT=17 EXT_IRQ_W=8
 KSS_TESTS_small := apb_errors sys_stuck apb_stuck directed_cases random_mixed reset_from_random \
 	reset_init_paused_ram reset_init_paused_apb loader_reset_paused hold_break_after_setup \
-	reset_core_requesting apb_pause_figures
+	hold_break_new_request reset_core_requesting apb_pause_figures
 KSS_BIN = $(BUILD)/kite_subsys/$(1)/Vkite_subsys
 KSS_BINS := $(foreach build,$(KSS_BUILDS),$(call KSS_BIN,$(build)))
 # Tests that fail because the design disagrees with the specification; each is run and

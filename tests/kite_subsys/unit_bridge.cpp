@@ -95,17 +95,26 @@ public:
     // *Aborted write*: a write, m_mem_req low and the core still requesting (the guard's abort).
     bool aborted_write(const BridgeIn& in) const { return write_ && !in.port_req && in.core_req; }
 
+    // *Kept*: the bridge request was high in the SETUP cycle (a flop loaded in SETUP, reset low).
+    bool kept() const { return kept_; }
+
+    // *Still requested*: the bridge request in this cycle and, in ACCESS, in the SETUP cycle too,
+    // so a request that left the window in SETUP is not the transfer's any more.
+    bool still_requested(const BridgeIn& in) const { return in.req && (state_ != State::kAccess || kept_); }
+
     // The qualifier of the registered phase in this cycle.
     bool on(const BridgeIn& in) const {
         if (state_ == State::kSetup) return slot_ < kSlotExt ? in.port_req : in.req;
-        if (state_ == State::kAccess) return slot_ == kSlotExt ? in.req : !aborted_write(in);
+        if (state_ == State::kAccess) return slot_ == kSlotExt ? still_requested(in) : !aborted_write(in);
         return false;
     }
 
     bool pready(const BridgeIn& in) const { return ((in.pready >> slot_) & 1u) != 0; }
     bool pslverr(const BridgeIn& in) const { return ((in.pslverr >> slot_) & 1u) != 0; }
-    // An ACCESS completes only with the bridge request and PREADY.
-    bool completes(const BridgeIn& in) const { return state_ == State::kAccess && in.req && pready(in); }
+    // An ACCESS completes only for its own request (still requested) with PREADY.
+    bool completes(const BridgeIn& in) const {
+        return state_ == State::kAccess && still_requested(in) && pready(in);
+    }
 
     BridgeOut eval(const BridgeIn& in) const {
         BridgeOut out;
@@ -116,7 +125,7 @@ public:
         out.pwrite = write_;
         out.paddr = paddr_;
         out.pwdata = wdata_;
-        out.grant = (state_ == State::kAccess && qualified && pready(in)) || state_ == State::kError;
+        out.grant = (state_ == State::kAccess && qualified && pready(in) && kept_) || state_ == State::kError;
         out.rdata = rdata_;
         out.err_valid = (completes(in) && pslverr(in)) || (state_ == State::kError && in.req);
         out.err_addr = addr_ << 2;
@@ -129,6 +138,7 @@ public:
         if (in.rst) {
             state_ = State::kIdle;
             rdata_ = 0;
+            kept_ = false;
             known_ = true;
             capture_known_ = false;
             return;
@@ -152,8 +162,11 @@ public:
             if (in.req) state_ = unmapped || subword ? State::kError : State::kSetup;
             break;
         }
-        case State::kSetup: state_ = on(in) ? State::kAccess : State::kIdle; break;
-        case State::kAccess: state_ = in.req && !pready(in) ? State::kAccess : State::kIdle; break;
+        case State::kSetup:
+            kept_ = in.req;
+            state_ = on(in) ? State::kAccess : State::kIdle;
+            break;
+        case State::kAccess: state_ = still_requested(in) && !pready(in) ? State::kAccess : State::kIdle; break;
         case State::kError: state_ = State::kIdle; break;
         }
     }
@@ -163,6 +176,7 @@ private:
     bool capture_known_ = false;
     State state_ = State::kIdle;
     uint32_t rdata_ = 0;
+    bool kept_ = false;
     uint32_t addr_ = 0;
     int slot_ = 0;
     uint32_t paddr_ = 0;
@@ -556,6 +570,8 @@ private:
             } else if (after_elsewhere_grant_ && (event == "idle port" || event == "new request elsewhere" ||
                                                   event == "new request in the window")) {
                 what = event + " after the moved request's grant elsewhere";
+            } else if (!model.kept() && event == "hold break in the window") {
+                what = "second hold break, back into the window after a move in SETUP";
             }
             cases.hit("ACCESS, " + cls + ", " + dir + ": " + what);
             break;
@@ -715,6 +731,163 @@ void event_case(Bench& bench, const Port& first, int at, Event event, int other,
     for (int cycle = 0; cycle < 3; ++cycle) bench.cycle(Port());
 }
 
+// Where a request in the window comes from in the ACCESS cycle after its transfer's request
+// left the window in SETUP: a new request, the moved one having been granted elsewhere in the
+// SETUP cycle, or a second hold break of the still paused moved request back into the window.
+enum class Rejoin { kNewRequest, kSecondHoldBreak };
+
+// Slot class of a bridge-window word for the case names: the Plasma words, slot 4, slots 0..3.
+std::string class_of(uint32_t word) {
+    if (word == kss_unit::word_of(kss_unit::kPlasmaMaskByte) || word == kss_unit::word_of(kss_unit::kPlasmaStatusByte)) {
+        return "a Plasma word";
+    }
+    return kss_unit::slot_of(word) == kSlotExt ? "slot 4" : "slots 0..3";
+}
+
+std::string kept_case_name(Rejoin how, uint32_t we, uint32_t word) {
+    if (how == Rejoin::kSecondHoldBreak) return "kept: second hold break back into the window, " + class_of(word);
+    return std::string("kept: new ") + (we == 0 ? "read" : "write") + " in the window after the moved request's " +
+           "grant elsewhere, " + class_of(word);
+}
+
+// The transfer's request (slots 0..3 or a Plasma word) leaves the window in SETUP; the request
+// in the window in the ACCESS cycle is not the transfer's (section "APB bridge", still
+// requested needs kept): the block's completer still gets its ACCESS, but nothing is completed
+// (no grant, no bus error even with PSLVERR, no read data); the bridge is idle in the next
+// cycle and captures the request, whose SETUP follows one cycle later and whose ACCESS
+// completes it in its cycle 3 with its own slot, address, direction and data. Checked on the
+// design's outputs, apart from the comparison with the model.
+void kept_case(Bench& bench, const Port& first, Rejoin how, const Port& rejoin, bool pslverr_in_access) {
+    Completers& c = bench.completers;
+    const int old_slot = kss_unit::slot_of(first.addr);
+    const int new_slot = kss_unit::slot_of(rejoin.addr);
+    const std::string name = kept_case_name(how, rejoin.we, rejoin.addr);
+    c.next_wait = 0;
+    c.next_error = false;
+    c.internal_error = false;
+    bench.cycle(first);
+    Port moved = request(elsewhere_word(bench.rng), 0, bench.rng.u32());
+    moved.other_grant = how == Rejoin::kNewRequest;
+    bench.cycle(moved);
+    bench.expect(bench.got.psel == (1u << old_slot) && !bench.got.penable && !bench.got.grant,
+                 name + ": the SETUP of the moved transfer");
+    // The ACCESS cycle of the old transfer, the new request in the window.
+    c.internal_error = pslverr_in_access;
+    bench.cycle(rejoin);
+    c.internal_error = false;
+    bench.expect(bench.got.psel == (1u << old_slot) && bench.got.penable,
+                 name + ": the block's completer did not get the old transfer's ACCESS");
+    bench.expect(!bench.got.grant, name + ": granted by the ACCESS of a transfer whose request left in SETUP");
+    bench.expect(!bench.got.err_valid, name + ": bus error from the ACCESS of a transfer whose request left in SETUP");
+    // Idle: no APB phase, no read data of the discarded ACCESS; the request is captured.
+    bench.cycle(rejoin);
+    bench.expect(bench.got.psel == 0 && !bench.got.penable && !bench.got.grant,
+                 name + ": the bridge not idle after the ACCESS");
+    bench.expect(bench.got.rdata == 0, name + ": read data from the ACCESS of a transfer whose request left in SETUP");
+    bench.cycle(rejoin);
+    bench.expect(bench.got.psel == (1u << new_slot) && !bench.got.penable && !bench.got.grant,
+                 name + ": the request not captured in the idle cycle (no SETUP of its slot next)");
+    bench.expect(bench.got.paddr == kss_unit::paddr_of(rejoin.addr & kAddrMask) &&
+                     bench.got.pwrite == (rejoin.we != 0) && (rejoin.we == 0 || bench.got.pwdata == rejoin.wdata),
+                 name + ": the new SETUP with another address, direction or data");
+    bench.cycle(rejoin);
+    const uint32_t prdata = bench.prdata_sent;
+    bench.expect(bench.got.psel == (1u << new_slot) && bench.got.penable && bench.got.grant && !bench.got.err_valid,
+                 name + ": the captured request not completed in its cycle 3");
+    bench.cycle(Port());
+    bench.expect(bench.got.rdata == (rejoin.we == 0 ? prdata : 0u), name + ": read data of the captured request");
+    bench.run_idle(2);
+    bench.cases.hit(name);
+}
+
+void kept_cases(Bench& bench) {
+    Random& rng = bench.rng;
+    const uint32_t plasma_words[] = {kss_unit::word_of(kss_unit::kPlasmaMaskByte),
+                                     kss_unit::word_of(kss_unit::kPlasmaStatusByte)};
+    // The transfer that loses its request: every internal slot and the Plasma mask word.
+    std::vector<uint32_t> firsts;
+    for (int slot = 0; slot < kSlotExt; ++slot) firsts.push_back(kss_unit::slot_word(slot, offset_of(rng)));
+    firsts.push_back(plasma_words[0]);
+    // The request in the window in the ACCESS cycle: slots 0..3, both Plasma words, slot 4.
+    std::vector<uint32_t> rejoins;
+    for (int slot = 0; slot <= kSlotExt; ++slot) rejoins.push_back(kss_unit::slot_word(slot, offset_of(rng)));
+    rejoins.push_back(plasma_words[0]);
+    rejoins.push_back(plasma_words[1]);
+    for (uint32_t first_word : firsts) {
+        for (uint32_t first_we : {0u, kWeFull}) {
+            for (bool pslverr : {false, true}) {
+                const Port first = request(first_word, first_we, rng.u32());
+                for (uint32_t word : rejoins) {
+                    for (uint32_t we : {0u, kWeFull}) {
+                        kept_case(bench, first, Rejoin::kNewRequest, request(word, we, rng.u32()), pslverr);
+                    }
+                    // A hold break is forwarded with enables zero.
+                    kept_case(bench, first, Rejoin::kSecondHoldBreak, request(word, 0, rng.u32()), pslverr);
+                }
+            }
+        }
+    }
+}
+
+std::string limit2_case_name(uint32_t word, uint32_t we) {
+    return std::string("limit 2: ") + (we == 0 ? "read" : "write") + " of " + class_of(word) +
+           (we == 0 ? " aborted in its ACCESS cycle, ACCESS sent, result discarded"
+                    : " aborted in its ACCESS cycle, ACCESS withheld");
+}
+
+// Guard run-time limit 2 (section "APB bridge", Guard limit): an access of slots 0..3 is
+// aborted in its ACCESS cycle (cycle 2). A write's ACCESS is withheld (PSEL and PENABLE low,
+// so the aborted write reaches no register); a read's ACCESS is sent and its result
+// discarded. Neither is granted or records a bus error (PSLVERR or not), there is no read
+// data, and the bridge is idle in the next cycle: a request presented there has its SETUP in
+// the cycle after. Checked on the design's outputs.
+void limit2_abort_case(Bench& bench, uint32_t word, uint32_t we, bool pslverr_in_access) {
+    Completers& c = bench.completers;
+    const int slot = kss_unit::slot_of(word);
+    const std::string name = limit2_case_name(word, we);
+    c.next_wait = 0;
+    c.next_error = false;
+    c.internal_error = false;
+    const Port port = request(word, we, bench.rng.u32());
+    bench.cycle(port);
+    bench.cycle(port);
+    bench.expect(bench.got.psel == (1u << slot) && !bench.got.penable, name + ": no SETUP in cycle 1");
+    c.internal_error = pslverr_in_access;
+    bench.cycle(abort_cycle(port));
+    c.internal_error = false;
+    if (we == 0) {
+        bench.expect(bench.got.psel == (1u << slot) && bench.got.penable, name + ": the read's ACCESS not sent");
+    } else {
+        bench.expect(bench.got.psel == 0 && !bench.got.penable, name + ": PSEL or PENABLE in the aborted write's ACCESS");
+    }
+    // The bridge's grant output may be high for the read (on, PREADY, kept); the decode takes
+    // it only with the bridge request, which is low in the abort cycle.
+    bench.expect(!(bench.got.grant && bench.in.req), name + ": granted in the abort cycle");
+    bench.expect(!bench.got.err_valid, name + ": bus error in the abort cycle");
+    const Port follow = request(kss_unit::slot_word(kss_unit::kSlotRegs, 0), 0, 0);
+    bench.cycle(follow);
+    bench.expect(bench.got.psel == 0 && !bench.got.grant && bench.got.rdata == 0,
+                 name + ": the bridge not idle, or read data, after the abort");
+    bench.cycle(follow);
+    bench.expect(bench.got.psel == (1u << kss_unit::kSlotRegs) && !bench.got.penable,
+                 name + ": a request in the cycle after the abort not captured");
+    bench.cycle(follow);
+    bench.expect(bench.got.grant, name + ": the request after the abort not granted in its cycle 2");
+    bench.run_idle(2);
+    bench.cases.hit(name);
+}
+
+void limit2_abort_cases(Bench& bench) {
+    Random& rng = bench.rng;
+    for (int target = 0; target <= kSlotExt; ++target) {
+        const uint32_t word = target == kSlotExt ? kss_unit::word_of(kss_unit::kPlasmaMaskByte)
+                                                 : kss_unit::slot_word(target, offset_of(rng));
+        for (uint32_t we : {0u, kWeFull}) {
+            for (bool pslverr : {false, true}) limit2_abort_case(bench, word, we, pslverr);
+        }
+    }
+}
+
 void directed(Bench& bench) {
     Random& rng = bench.rng;
     Completers& c = bench.completers;
@@ -839,6 +1012,10 @@ void directed(Bench& bench) {
         bench.cycle(abort_cycle(moved_in));
         bench.run_idle(2);
     }
+    // A request in the window in the ACCESS cycle after its transfer's request left in SETUP.
+    kept_cases(bench);
+    // The guard's run-time limit 2: aborts in the ACCESS cycle of slots 0..3.
+    limit2_abort_cases(bench);
     // Reset in operation in every state.
     for (int at = 0; at < 4; ++at) {
         const Port port = at == 3 ? request(kss_unit::slot_word(12, 0), 0, 0)
@@ -996,6 +1173,7 @@ int main(int argc, char** argv) {
                 cases.declare("ACCESS, " + prefix + "still requested, PREADY low");
             } else {
                 for (const char* event : {"request out of the window since a move",
+                                          "second hold break, back into the window after a move in SETUP",
                                           "idle port after the moved request's grant elsewhere",
                                           "new request elsewhere after the moved request's grant elsewhere",
                                           "new request in the window after the moved request's grant elsewhere"}) {
@@ -1003,6 +1181,15 @@ int main(int argc, char** argv) {
                 }
             }
         }
+    }
+    // Directed cases of the kept rule and of the guard's limit 2, one word of each class.
+    const uint32_t plasma_word = kss_unit::word_of(kss_unit::kPlasmaMaskByte);
+    for (uint32_t word : {kss_unit::slot_word(0, 0), plasma_word, kss_unit::slot_word(kSlotExt, 0)}) {
+        for (uint32_t we : {0u, kWeFull}) cases.declare(kept_case_name(Rejoin::kNewRequest, we, word));
+        cases.declare(kept_case_name(Rejoin::kSecondHoldBreak, 0, word));
+    }
+    for (uint32_t word : {kss_unit::slot_word(0, 0), plasma_word}) {
+        for (uint32_t we : {0u, kWeFull}) cases.declare(limit2_case_name(word, we));
     }
     cases.declare("ERROR: still requested, kind UNMAPPED");
     cases.declare("ERROR: still requested, kind SUBWORD");
