@@ -52,7 +52,7 @@
 #                            and $(<b>_GATE_TEST)
 #   pnr-check-<b>            on an existing layout: every net routed, router DRC 0, setup and hold
 #                            slack >= 0 at slow and fast, feed-through <= 8 ns at both corners
-#                            where the block has one, every port but a clock with a delay
+#                            where the block has one, every port but a clock with a maximum and a minimum delay
 # The routed netlist's variable PNR_NETLIST_<b> is set in the Makefile for every tests/<b>/test.mk.
 BLOCKS ?= kite_jtag kite_irqmon kite_lockstep kite_scrub kite_subsys
 BLOCKS_PENDING ?=

@@ -6,13 +6,13 @@ Each line: what is missing, unmet or weak, and why.
 
 - CI runs `make lint`, `make test`, `make elab`, `make formal`, `make coverage` and `make formal-<block>` of the companion blocks, measured at 30 minutes under `taskset -c 0,1` (README). Release targets outside CI, with the commit each last ran on in the README: each companion block's `coverage-<block>` and `mutants-<block>` and every layout (`make pnr`, `pnr-<block>`) do not fit the 60 minutes on two cores; the guard's `make mutants` is estimated to bring CI to about 50 minutes there but was not measured on two cores, and is kept outside until it is.
 - Coverage of the companion blocks' tests is compiled in only for `coverage-<block>` (`COV_BLOCKS`): in `make test` their binaries are built without it, since it slows their long simulations about four times. One coverage-instrumented `test-kite_jtag` run writes about 23,000 coverage files (2.2 GB): its harness builds one model per sweep point.
+- Hold is met with thin margins at the fast corner once the port paths are timed (every input may change at the edge, every output must stay 0.1 ns after it): +0.010 ns on the guard (`make pnr`), +0.022 ns on kite_irqmon, +0.027 ns on kite_scrub, +0.032 ns on kite_lockstep, each on a port-to-flop path; the flow repairs hold to a margin of 0, from the one parasitics file used at both corners. A layout with a hold margin (`HOLD_SLACK_MARGIN`) has not been run.
 
 ## kite-guard
 
 - The gate-level tests build the netlist with Verilator's inlining and gate optimization off (`-fno-inline -fno-gate`): with inlining, Verilator 5.052 simulates the kit's flop primitives as blocking updates in one clocked block and neighbouring flops race, and with `-fno-inline` alone a direct chain of two `dfxtp`, `dfrtp` or `dfstp` cells still skips a stage (seen on a two-cell netlist and in kite_jtag's synchronizers); the workaround rests on tests, not on a documented Verilator guarantee.
 - `make pnr` extracts one parasitics file and uses it at both corners; KLayout DRC and LVS are not run (the router's DRC count is the layout check).
-- The core path is timed two ways that differ widely: at floorplan (`make synth-kite_guard`, no wire delay and no buffering) `s_core_*` to `m_mem_we` is 4.113 ns, after routing (`make pnr`) it is several nanoseconds longer (7.413 ns on release 1.0); the floorplan figure shows logic depth only.
-- `make pnr` on the release 1.1 RTL has not finished: started on commit c69ff3d on a shared machine that was also running four block layouts and the session's builds, it was still in global route when the release was written. The routed core path, slack, size and gate-level results of release 1.1 are therefore not measured; the release 1.0 layout is the last completed one.
+- The core path is timed two ways that differ widely: at floorplan (`make synth-kite_guard`, no wire delay and no buffering) `s_core_*` to `m_mem_we` is 4.113 ns, after routing (`make pnr`) it is several nanoseconds longer (7.533 ns on release 1.1, against 8 ns less the 0.25 ns setup uncertainty); the floorplan figure shows logic depth only.
 - The flop count grew with release 1.1 from 3,422 to 4,026 (synthesized, `make synth-kite_guard`): watchpoints, counters, windows, the trace's landing entry and the timeout limit; the specification's expectation is now "about 3,300 plus about 630". The largest single array, the trace, stays at 3,072 bits, below the flow's 4,096-bit memory limit, but the total state is no longer well below 4,096 bits.
 - `make mutants` has not been run on the release 1.1 RTL: a run started near the session's end did not finish, so the release 1.0 figure (29 killed, 1 waived) is the last measured one; six of its rows were re-based onto the release 1.1 lines that hold their logic and have not been run there.
 - The release mutant table (30 faults) was drawn on the release 1.0 RTL; the release 1.1 logic (windows, watchpoints, filter and post-trigger, timeout limit, counters) has no mutant of its own. Its tests were checked by planted faults on copies only (unit and formal: eleven; model harness: 22), which is not a drawn mutant set.
@@ -41,7 +41,7 @@ Each line: what is missing, unmet or weak, and why.
 - The proof that an idle-cycle scrub read never pauses the master decides only with four harness invariants that tie the harness's shadow counters to the engine's own registers (each asserted and proved too); those read engine internals beyond the specification's unit interfaces.
 - The newer-data rule (init writes included) and the scrub-address range are proved at `RAM_BYTES_LOG2` 4 only; at 13 they are checked by the harness's shadow RAM and the concurrent twins.
 - The mutant table's verdicts (19 killed, M02 waived: the write-back slot's lanes are held while the slot is empty and never read then) come from runs of each mutant against the default block build's tests; `make mutants-kite_scrub` has not been run as a whole (at 7 to 10 minutes of builds per copy it did not fit the session).
-- `make pnr-kite_scrub` has not finished: the layout (started on commit c69ff3d on the shared machine) was still in detailed route, at its second iteration with about 1,500 violations left, when the release was written; its gate-level test has run on the synthesized netlist only.
+- The layout's gate-level test (`make test-kite_scrub-gate` in `pnr-kite_scrub`) runs one test (`random_seeds`) at the default parameters without the bound checkers.
 - kite-scrub forwards a paused master's changed request to the RAM as it is, as its specification says (the guard above reports it as a hold break, enables zero): the scrubber does not hold a master's own request against the master, and its checker counts such a change as a cover point only.
 - At `RAM_BYTES_LOG2` 4 twelve block tests are left out (fixed word addresses, the GCD program's size) and at 18 two (a full pass at the defaults is 16.8 million cycles); the fragment names each with its reason.
 
@@ -65,15 +65,18 @@ Each line: what is missing, unmet or weak, and why.
 
 - The cell cost of each statistic in the specification comes from one synthesis per statistic removed; shared logic belongs to no single statistic, so the figures do not add up to the block's total.
 - The proofs run at `CNT_W` 4 and `IRQ_W` 2 on the units (at the default width 16 the line properties did not finish in 10 minutes); the histogram-sum property is proved by k-induction (depth 12), not pdr; the register path (LIMIT, LINE_EN, LINE_THRESHOLD) is free in the proofs and checked in simulation only.
-- `make pnr-kite_irqmon` has not finished: the layout (commit c69ff3d) was still in detailed route when the release was written; its gate-level test (`irq_random_1`, without the test probe, so without the per-cycle event comparison) has run on the synthesized netlist only.
+- The layout's gate-level test (`make test-kite_irqmon-gate` in `pnr-kite_irqmon`) runs `irq_random_1` without the test probe, so without the per-cycle event comparison.
 - `ki_line`, `ki_stats` and `ki_regs` have no unit-level Verilator tests; they are tested by the block harness and the formal harnesses.
 - The mutant table has two waivers, by written reason and not proved by eqy: M07 (the bin-edge function's unreachable default arm) and M11 (a loop default of the alarm line, overwritten for every line before use).
 
 ## kite-subsys
 
-- The stack's core-to-RAM path is measured at floorplan only (`make synth-kite_subsys`, no wire delay and no buffering), where it fits 8 ns; the subsystem is not placed or routed. The guard alone grows by several nanoseconds from floorplan to routing, so after routing the stack (guard, decode, scrubber) is expected beyond 8 ns; this is not measured.
+- The stack's core-to-RAM path is measured at floorplan only (`make synth-kite_subsys`, no wire delay and no buffering), where it fits 8 ns (6.087 ns slow on commit 5049f53; 6.936 ns on commit 088f9c2, whose mapping differed); the subsystem is not placed or routed. The guard alone grows by several nanoseconds from floorplan to routing, so after routing the stack (guard, decode, scrubber) is expected beyond 8 ns; this is not measured.
 - The decode is not wholly off the enable path: the enables pass through untouched, but kite_scrub chooses its owner from the qualified request, and that choice selects `m_ram_we`, so the window term and the request gate (about 0.7 ns at floorplan) sit in series on that branch.
-- A core hold break that moves a request out of the APB window, or a guard timeout limit of 2, can give a block's APB completer a SETUP without its ACCESS; the blocks perform nothing then, but their own APB checkers flag it. The subsystem requires TIMEOUT of at least 3.
+- At a guard run-time limit of 2 every APB access is aborted in its ACCESS cycle; for a write to slots 0..3 the bridge withholds the ACCESS so that the aborted write reaches no register, and the block's completer then sees a SETUP without its ACCESS, which its own APB checker flags. The subsystem requires TIMEOUT of at least 3, and software keeps the run-time limit at 3 or more; no system test runs at limit 2 (the bridge's unit test does).
+- A loader access that the guard accepted before a software init started (the core writing kite_scrub CTRL.INIT) and that is still waiting for the port when the init takes the RAM is paused by the init and aborted at the guard's limit: TIMEOUT response and a TIMEOUT fault. The specification states it; no test runs it.
+- After a core hold break that keeps its request in the APB window during SETUP, the changed request is completed with the transfer already in flight (the first request's read data, or the first request's write performed), as the specification's hold-break rule says; the guard flags PROTOCOL, but the changed request itself is not served as presented. A core that drops a paused write to slots 0..3 in its ACCESS cycle still has that write performed (the ACCESS follows its SETUP, the result discarded).
+- A core reset due while the core's access is paused waits for that access to be granted or aborted, so `core_rst` can follow the loader's request or a software init by up to the guard's limit (256 cycles at the defaults) instead of one cycle.
 - kite_irqmon watches its inputs through a one-cycle register stage (`kss_mon_pipe`): latencies are unchanged, its alarm comes one cycle later than with the block alone. Two harness mutants of that stage's reset values survived and are believed equivalent, not proved.
 - Plasma's external-memory window (byte 0x1000_0000) lies inside the guard's RAM window and is reported as ALIAS there; the core cannot clear the guard-fault interrupt source (only the bring-up port can).
 - The system harness composes the blocks' models: the read data of APB slots 0 to 2 is taken from the design and checked for the values the tests read; TDO is compared with the model in ACCESS and STREAM scans only (SYSCTL and STATUS at transaction level); `irq_pass` is never raised (one-pass mode is not started); the bound checkers are off for about 7 cycles of the power-up sequence (a simulated asynchronous TAP reset acts on an edge only).

@@ -197,22 +197,21 @@ are release targets, below):
 | `kite_irqmon` | 5 tasks PASS (`CNT_W` 4, `IRQ_W` 2; histogram sum by k-induction) | 100%, 100%; 19 of 19 | 18 killed, 2 waived (M07, M11) (`make mutants-kite_irqmon`) |
 
 Layouts of the companion blocks (`make pnr-<block>`: the stock flow to the
-end, then the guard's layout checks at both corners with the guard's sign-off
-constraints, and the routed netlist in one block test with the kit's cell
-models), on the release 1.0 RTL of commit c69ff3d:
+end, then the guard's layout checks at both corners with each block's sign-off
+constraints, every port with a maximum and a minimum delay so that hold is
+timed on the port paths too, and the routed netlist in one block test with the
+kit's cell models), one run each on a copy of the tree at commit 357e70c (the
+release 1.0 RTL of the blocks with the port hold constraints):
 
-| block | router DRC, unrouted nets, ports without a delay | setup slack slow / fast | hold slack slow / fast | feed-through, slow (budget 8 ns) | routed logic cells, flops | routed netlist in a block test |
-|---|---|---|---|---|---|---|
-| `kite_jtag` | 0, 0, 0 | +4.070 ns / +3.935 ns | +0.349 ns / +0.110 ns | none | 1,413, 367 | `random_ops_rand`: pass |
-| `kite_lockstep` (`DELAY` 2; both compare units kept: 274 and 272 cells) | 0, 0, 0 | +1.823 ns / +5.820 ns | +0.730 ns / +0.150 ns | 5.927 ns, ending at `s_apb_prdata` | 2,521, 417 | `lockstep_flip`: pass |
-| `kite_scrub` | not finished: still in detailed route when this release was written | | | | | `random_seeds` passes on the synthesized netlist |
-| `kite_irqmon` | not finished: still in detailed route when this release was written | | | | | `irq_random_1` passes on the synthesized netlist |
+| block | router DRC, unrouted nets, ports without a maximum / a minimum delay | setup slack slow / fast | hold slack slow / fast (all paths) | hold slack from inputs / to outputs, fast | feed-through, slow (budget 8 ns) | routed logic cells, flops | routed netlist in a block test |
+|---|---|---|---|---|---|---|---|
+| `kite_jtag` | 0, 0, 0 / 0 | +4.087 ns / +3.941 ns | +0.363 ns / +0.110 ns | +0.143 ns / +0.497 ns | none | 1,451, 367 | `random_ops_rand`: pass |
+| `kite_lockstep` (`DELAY` 2; both compare units kept: 274 and 272 cells) | 0, 0, 0 / 0 | +1.741 ns / +5.806 ns | +0.460 ns / +0.032 ns | +0.032 ns / +0.237 ns | 6.009 ns, ending at `s_apb_prdata` | 2,682, 417 | `lockstep_flip`: pass |
+| `kite_scrub` | 0, 0, 0 / 0 | +1.385 ns / +5.603 ns | +0.517 ns / +0.027 ns | +0.027 ns / +0.360 ns | 6.365 ns, ending at `s_mem_rdata` | 3,264, 375 | `random_seeds`: pass |
+| `kite_irqmon` | 0, 0, 0 / 0 | +1.890 ns / +10.107 ns | +0.474 ns / +0.022 ns | +0.022 ns / +0.665 ns | none | 7,987, 779 | `irq_random_1`: pass |
 
-The layout flow and its checks ran as `make pnr-flow-<block> pnr-check-<block>`
-on a copy of the tree at c69ff3d; the block test on the routed netlist ran as
-`make test-<block>-gate` with `PNR_NETLIST_<block>` naming that netlist
-(`kite_jtag`: `random_ops_rand`; `kite_lockstep`: `lockstep_flip`), on the
-tree that added the gate-level rules.
+Each ran as `make pnr-<block>` (flow, `pnr-check-<block>`, then the block's
+gate-level test `make test-<block>-gate` on the routed netlist).
 
 Figures of `make synth-<block>` on the release 1.0 RTL (the stock flow through
 floorplan, timed at both corners on the floorplan database; 20 ns clock, the guard's port budget
@@ -222,7 +221,7 @@ and environment; `kite_lockstep` at its default `DELAY` 2, and at `DELAY` 0 with
 | block | setup worst slack, slow / fast | feed-through path, slow (budget 8 ns) | cells, flops |
 |---|---|---|---|
 | `kite_scrub` | +3.831 ns / +6.505 ns | 3.919 ns | 2,842, 375 |
-| `kite_jtag` (TCK 80 ns; crossing paths bounded at 10 ns) | +3.492 ns / +3.688 ns (a `sys_status` input at 6 ns into its first synchronizer flop, under the 10 ns crossing bound) | none | 1,145, 329 |
+| `kite_jtag` (TCK 80 ns; crossing paths bounded at 10 ns) | +3.492 ns / +3.688 ns (a `sys_status` input at 6 ns into its first synchronizer flop, under the 10 ns crossing bound) | none | 1,145, 367 (38 on the falling edge of `tck`; every flop cell counted, measured on commit 71ca095) |
 | `kite_lockstep`, `DELAY` 2 | +0.640 ns / +6.480 ns | 4.247 ns | 2,199, 417 (compare units 274 and 272 cells, 11 flops each) |
 | `kite_lockstep`, `DELAY` 0 | +0.844 ns / +6.593 ns | 3.360 ns | 1,746, 197 |
 | `kite_irqmon` | +4.522 ns / +10.976 ns | none | 7,583, 779 (target under 10,000 cells) |
@@ -237,12 +236,16 @@ units: `kss_decode` (the guard's memory port routed by window to kite_scrub,
 the APB bridge or the external system port `m_sys_*`, read-data select
 registered at the grant), `kss_apb_bridge` (one memory-port request to one
 AMBA 3 APB transfer, bus from flops; PSLVERR, an unmapped slot or a sub-word
-write completes with zero data and a sticky bus error; the guard's abort ends a
-transfer in the abort cycle), `kss_regs` (ID, a Plasma-compatible interrupt
-controller, the bus-error record and the system status), `kss_reset` (the
-core's reset: system reset, the loader's `core_rst_req`, or the scrubber's
-init still running) and `kss_mon_pipe` (the register stage in front of
-kite_irqmon). The lockstep error leaves as the two-rail pair.
+write completes with zero data and a sticky bus error; the guard's abort ends
+slot 4's transfer in the abort cycle, while every SETUP of the blocks' own
+completers gets its ACCESS except an aborted write's), `kss_regs` (ID, a
+Plasma-compatible interrupt controller, the bus-error record and the system
+status), `kss_reset` (the core's reset: system reset, the loader's
+`core_rst_req`, or the scrubber's init still running, raised only at an access
+boundary so that a paused access ends first; and the masters' hold: the core's
+request reaches the guard only while the core runs and the init is done, the
+loader's request and grant only once the init is done) and `kss_mon_pipe` (the
+register stage in front of kite_irqmon). The lockstep error leaves as the two-rail pair.
 
 Address map (byte addresses):
 
@@ -256,7 +259,10 @@ Address map (byte addresses):
 | 0x2001_5000 .. 0x2001_FFFF | slots 5 to 15: unmapped (bus error) |
 | everything else | `m_sys_*` (UART, GPIO, counter and the rest of the system) |
 
-`make test-kite_subsys` runs a C++ Verilator system harness (`tests/kite_subsys/`)
+`make test-kite_subsys` runs unit tests of `kss_reset` and `kss_apb_bridge`
+(each against its own model from the specification, every table row directed,
+random stimulus on three seeds, with its bound checker) and a C++ Verilator
+system harness (`tests/kite_subsys/`)
 with every block's bound checkers and the subsystem's own: two instruction-set
 core copies (the shadow through the lockstep delay line), the four 13-bit banks
 with random latency and bit flips, a peripheral on `m_sys_*` and an APB
@@ -274,23 +280,34 @@ the default build (each fails the run when missed):
 | single-bit RAM errors while the core runs; a double-bit error | every error corrected and counted (CE_COUNT equal to the bench's count); the double-bit error raises `core_irq` through the controller |
 | a flipped shadow output | 4 of 4 flagged on the two-rail pair within 2 cycles; 0 false alarms over the clean cycles |
 | a stuck peripheral on `m_sys_*`, a stuck APB completer (`PREADY` low) | every abort at exactly the guard's limit, nothing performed, `PSEL` low in the abort cycle, bridge and decode idle in the next cycle |
-| an unmapped APB slot, PSLVERR; a zero-wait APB access | error completion with a bus error, 1 core pause cycle; 2 core pause cycles per zero-wait access, as specified |
+| an unmapped APB slot or a sub-word write to the APB window | error completion with a bus error, 1 core pause cycle |
+| `PSLVERR` from the slot 4 completer after W wait states, W = 0, 1, 3 (`apb_pause_figures`) | bus error; 2 + W core pause cycles (2, 3, 5) |
+| a zero-wait APB access | 2 core pause cycles |
+| a software init (kite_scrub CTRL.INIT) with the core's next access (RAM or APB) waiting, the core dropping or keeping its request in reset; the loader's core-reset request while the core's system-port or APB read is paused (13 due points swept); a held core requesting through the reset init | no fault, trace armed; `core_rst` rising in the cycle after the paused access's grant; no guard abort during the init; no SETUP without its ACCESS |
+| a loader read and write presented during the reset init | each waits for the init, then performed: response OKAY, no fault |
+| a core hold break after a block's SETUP (the moved request granted elsewhere, then an idle port or another request), and the core's next APB request after it | PROTOCOL flagged; the ACCESS follows its SETUP; the next request captured anew and performed (IRQ_MASK written and read back, ID read) |
 | RAM accesses through the subsystem against the guard above kite_scrub alone | 0 cycles added |
-| random traffic on the fixed seeds, all of the above mixed | 221,222 cycles, every output equal to the composed model |
+| random traffic on the fixed seeds, all of the above mixed | 221,486 cycles, every output equal to the composed model |
 | idle after one reset cycle from random initial state | 40 of 40 |
 
-Figures of `make synth-kite_subsys` (the stock flow through floorplan, both
-corners, the guard's port budget and sign-off environment; passed):
+Figures of `make synth-kite_subsys` on commit 5049f53 (the stock flow through
+floorplan, both corners, the guard's port budget and sign-off environment;
+passed):
 
 | check | figure |
 |---|---|
-| combinational path `s_core_*` to `m_ram_*` (guard, decode, scrubber in series), slow / fast (budget 8 ns) | 6.059 ns / 1.849 ns, ending at `m_ram_wdata` |
-| worst feed-through of any input to any output, slow / fast (budget 8 ns) | 6.787 ns / 2.556 ns, ending at `s_core_pause` |
-| setup worst slack at 20 ns, slow / fast | +0.645 ns / +5.194 ns |
-| synthesized cells, flops | 29,658, 6,421 |
+| combinational path `s_core_*` to `m_ram_*` (guard, decode, scrubber in series), slow / fast (budget 8 ns) | 6.087 ns / 1.859 ns, ending at `m_ram_wdata` |
+| worst feed-through of any input to any output, slow / fast (budget 8 ns) | the same path |
+| setup worst slack at 20 ns, slow / fast | +0.585 ns / +5.891 ns |
+| synthesized cells, flops (every flop cell counted, 38 of them on the falling edge of `tck`) | 29,550, 6,462 |
 
 These are floorplan figures, with no wire delay and no buffering; the
-subsystem is not placed or routed (known issues).
+subsystem is not placed or routed (known issues). The core's request passes one
+gate of `kss_reset` in front of the guard (its other inputs flops), which
+synthesis merges into the guard's first request gate; the worst path starts at
+the address. An earlier run on commit 088f9c2, before the bridge's kept flop,
+gave 6.936 ns on an address-to-`m_ram_wdata` path that neither change touches:
+the floorplan figure moves by up to about 0.9 ns with the netlist's mapping.
 
 ## Continuous integration and release targets
 
@@ -317,8 +334,8 @@ stays outside until a two-core run shows it fits. The last run of each:
 | target | last run | result |
 |---|---|---|
 | `make mutants` (the guard) | ef3e9bf (release 1.0) | PASS: 29 killed, 1 waived; not run on the release 1.1 RTL |
-| `make pnr` (the guard) | c69ff3d (the release 1.1 RTL) | see the layout table below |
-| `make pnr-<block>` (flow and `pnr-check-<block>`; gate-level block test) | c69ff3d | see the companion layout table below |
+| `make pnr` (the guard) | 357e70c (the release 1.1 RTL) | see the layout table below |
+| `make pnr-<block>` (flow and `pnr-check-<block>`; gate-level block test) | 357e70c | see the companion layout table above |
 | `make coverage-kite_scrub` | 62c1083 | PASS: lines 100%, branches 100%, 22 of 22 cover points; one exclusion with its reason (the encoder has no coverage point) |
 | `make coverage-kite_jtag` | 62c1083 | PASS: lines 100%, branches 100%, 31 of 31 cover points; one exclusion with its reason |
 | `make coverage-kite_lockstep` | 6020251 | PASS: lines 100%, branches 100%, 14 of 14 cover points |
@@ -356,38 +373,38 @@ Single tests: `make test-<unit>` (for example `make test-kg_arbiter`),
 (`BUILD=...` moves it); `JOBS=N` sets parallel jobs.
 
 `make pnr` takes the block through the OpenROAD flow (`$FLOW_HOME`) with
-`flow/config.mk` and `flow/constraint.sdc` (the port budget, a
-`sky130_fd_sc_hd__buf_2` driving every input, 0.02 pF on every output, clock
-uncertainty 0.25 ns for setup and 0.10 ns for hold, each with its reason in the
-file), then checks from the final layout
+`flow/config.mk` and `flow/constraint.sdc` (the port budget as maximum delays,
+minimum delays for hold: an input may change right at the edge, an output must
+stay 0.1 ns after it, a `sky130_fd_sc_hd__buf_2` driving every input, 0.02 pF
+on every output, clock uncertainty 0.25 ns for setup and 0.10 ns for hold, each
+with its reason in the file), then checks from the final layout
 that every net is routed, the router reports no DRC violation, setup and hold
-slack are non-negative at the slow and fast corners, the combinational core path
-fits its 8 ns and every port has a delay; then it runs the routed netlist with
+slack are non-negative at the slow and fast corners (hold on the port paths
+too, reported on their own), the combinational core path fits its 8 ns and
+every port has a maximum and a minimum delay; then it runs the routed netlist with
 the kit's cell models in one top-level harness test (Verilator) and from X
 through reset (Icarus Verilog). It is a release step, outside CI;
 `make pnr-check`, `make pnr-gate-top` and `make pnr-gate-x` rerun the checks on
 an existing layout.
 
-`make pnr` on the release 1.1 RTL (commit c69ff3d) was started on a shared,
-heavily loaded machine and had not finished its global route when this
-release was written, so it has no figures yet (known issues); `make
-synth-kite_guard` gives the release 1.1 floorplan figures: setup slack
-+1.582 ns / +6.157 ns, `s_core_*` to `m_mem_we` 4.113 ns against the
-specification's 5.5 ns floorplan target, 9,739 cells, 4,026 flops. The last
-completed layout is release 1.0's:
-
-Figures of `make pnr` on the release 1.0 RTL, with the constraints above (one
-call, 46 minutes on a shared 8-core machine; passed):
+Figures of `make pnr` on the release 1.1 RTL, one call on a copy of the tree at
+commit 357e70c (the port hold constraints; the guard's RTL as at c69ff3d),
+77 minutes on a shared 8-core machine beside the four block layouts; passed:
 
 | check | figure |
 |---|---|
-| router DRC violations, unrouted nets, ports without a delay | 0, 0, 0 |
-| setup worst slack at 20 ns, slow / fast corner | +0.337 ns / +5.349 ns |
-| hold worst slack, slow / fast corner | +0.761 ns / +0.175 ns |
-| combinational core path (budget 8 ns, less 0.25 ns setup uncertainty), slow / fast | 7.413 ns / 2.401 ns, ending at `m_mem_we` |
-| cells after routing, flops | 7,420 (target well under 15,000), 3,422 |
-| logic cell area, die area | 151,216 um2, 338,067 um2 |
+| router DRC violations, unrouted nets, ports without a maximum / a minimum delay | 0, 0, 0 / 0 |
+| setup worst slack at 20 ns, slow / fast corner | +0.217 ns / +5.246 ns |
+| hold worst slack, slow / fast corner (every path) | +0.503 ns / +0.010 ns |
+| hold worst slack from the inputs / to the outputs, fast corner | +0.010 ns (into the trace's landing entry) / +0.575 ns |
+| combinational core path (budget 8 ns, less 0.25 ns setup uncertainty), slow / fast | 7.533 ns / 2.504 ns, ending at `m_mem_we` |
+| cells after routing, flops | 11,407 (target well under 15,000), 4,026 |
+| logic cell area, die area | 185,880 um2, 408,852 um2 |
 | routed netlist in the top-level harness (`gcd_dbg_latrand`), and from X through reset | pass, pass |
+
+`make synth-kite_guard` gives the release 1.1 floorplan figures: setup slack
++1.582 ns / +6.157 ns, `s_core_*` to `m_mem_we` 4.113 ns against the
+specification's 5.5 ns floorplan target, 9,739 cells, 4,026 flops.
 
 Tools: Verilator 5.052 (with `verilator_coverage`), slang, Yosys with
 `read_slang` and `yosys-abc`, SymbiYosys with Yices, Verible, g++ (C++17),
