@@ -604,7 +604,12 @@ request, so a held core sees its request paused, never granted. The gate needs
 no state of its own: ``init_done`` falls only with ``rst`` or at the edge that
 ends the core's own granted write of kite_scrub CTRL.INIT (the loader cannot
 reach the APB window), so it never falls while the core is paused at the
-guard, and ``core_rst`` rises only at a boundary by the table above.
+guard, and ``core_rst`` rises only at a boundary by the table above. The one
+exception follows bad core input: a CTRL.INIT write whose request a hold break
+moved out of the window after its SETUP is still performed by its ACCESS
+(section "APB bridge"), and if the moved request is then paused, the gate
+withdraws it when ``init_done`` falls; the guard has flagged PROTOCOL already
+and charges the withdrawal to the core's next request.
 
 * The core is held while kite_scrub's init runs: init pauses every master
   request for the whole init (2,048 cycles at the defaults). An init started
