@@ -37,6 +37,7 @@ module kss_reset_sva (
   logic last_core_rst_reg;
   logic last_due_reg;
   logic last_paused_reg;
+  logic last_init_done_reg;
   // Cover steps: a reset due met a paused access, and its grant (or abort) came with the
   // reset still due; a software init's CTRL write granted with the core running, and the
   // gate closed on the core's next request; a loader request waiting for the init.
@@ -50,6 +51,7 @@ module kss_reset_sva (
     last_core_rst_reg <= core_rst;
     last_due_reg <= reset_due;
     last_paused_reg <= core_paused;
+    last_init_done_reg <= init_done;
     last_due_paused_reg <= !rst && !core_rst && reset_due && core_paused;
     last_grant_after_wait_reg <= !rst && last_due_paused_reg && reset_due && m_core_req &&
         m_core_grant;
@@ -91,10 +93,13 @@ module kss_reset_sva (
   else $error("reset: the guard's core request %b against the hold of the core's", m_core_req);
 
   // The subsystem never withdraws a paused core request; a system reset resets the guard
-  // with it, so a rst cycle is no withdrawal.
+  // with it, so a rst cycle is no withdrawal. The specification's one exception follows a
+  // hold break: a CTRL.INIT write moved out of the APB window after its SETUP is performed
+  // by its ACCESS, and the init's start then withdraws the moved request if it is paused.
   a_paused_request_kept :
   assert property (@(posedge clk) disable iff (!seen_reset_reg)
-      (!last_rst_reg && last_paused_reg) |-> m_core_req || !s_core_req)
+      (!last_rst_reg && last_paused_reg && !(last_init_done_reg && !init_done)) |->
+      m_core_req || !s_core_req)
   else $error("reset: the core's paused request withdrawn at the guard");
 
   a_no_dbg_during_init :

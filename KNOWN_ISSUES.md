@@ -76,7 +76,7 @@ Each line: what is missing, unmet or weak, and why.
 - At a guard run-time limit of 2 every APB access is aborted in its ACCESS cycle; for a write to slots 0..3 the bridge withholds the ACCESS so that the aborted write reaches no register, and the block's completer then sees a SETUP without its ACCESS, which its own APB checker flags. The subsystem requires TIMEOUT of at least 3, and software keeps the run-time limit at 3 or more; no system test runs at limit 2 (the bridge's unit test does).
 - A loader access that the guard accepted before a software init started (the core writing kite_scrub CTRL.INIT) and that is still waiting for the port when the init takes the RAM is paused by the init and aborted at the guard's limit: TIMEOUT response and a TIMEOUT fault. The specification states it; no test runs it.
 - After a core hold break that keeps its request in the APB window during SETUP, the changed request is completed with the transfer already in flight (the first request's read data, or the first request's write performed), as the specification's hold-break rule says; the guard flags PROTOCOL, but the changed request itself is not served as presented. A core that drops a paused write to slots 0..3 in its ACCESS cycle still has that write performed (the ACCESS follows its SETUP, the result discarded).
-- After a core hold break that moves a write of kite_scrub CTRL.INIT out of the APB window after its SETUP, the write is still performed and, if the moved request is paused, the init's start withdraws it at the guard (the specification's one exception to "the subsystem never withdraws a paused request"); the bound check `a_paused_request_kept` does not exempt that cycle and would fire there. No test presents that input.
+- After a core hold break that moves a write of kite_scrub CTRL.INIT out of the APB window after its SETUP, the write is still performed and, if the moved request is paused, the init's start withdraws it at the guard (the specification's one exception to "the subsystem never withdraws a paused request", which the bound check `a_paused_request_kept` exempts). No test presents that input.
 - A core reset due while the core's access is paused waits for that access to be granted or aborted, so `core_rst` can follow the loader's request or a software init by up to the guard's limit (256 cycles at the defaults) instead of one cycle.
 - kite_irqmon watches its inputs through a one-cycle register stage (`kss_mon_pipe`): latencies are unchanged, its alarm comes one cycle later than with the block alone. Two harness mutants of that stage's reset values survived and are believed equivalent, not proved.
 - Plasma's external-memory window (byte 0x1000_0000) lies inside the guard's RAM window and is reported as ALIAS there; the core cannot clear the guard-fault interrupt source (only the bring-up port can).
