@@ -316,10 +316,10 @@ CI (`.ci/run`, on a clean clone with an empty HOME) runs `make lint`,
 of the companion blocks in `CI_FORMAL_BLOCKS`; every check in it fails the run
 on a miss. Measured with `.ci/run` on a clean clone with an empty HOME under
 `taskset -c 0,1` (two cores to itself, every other process kept off them), on
-commit 5049f53: all 9 targets passed in 1,850 s (31 minutes): lint 19 s, test
-1,557 s, elab 3 s, formal 93 s, coverage 21 s (it merges the counts of `make
-test`), formal-kite_jtag 108 s, formal-kite_lockstep 9 s, formal-kite_scrub
-17 s, formal-kite_irqmon 23 s.
+commit 9bbaf48: all 9 targets passed in 1,856 s (31 minutes): lint 20 s, test
+1,582 s, elab 5 s, formal 91 s, coverage 16 s (it merges the counts of `make
+test`), formal-kite_jtag 93 s, formal-kite_lockstep 8 s, formal-kite_scrub
+15 s, formal-kite_irqmon 26 s.
 
 These sign-off targets are release targets outside CI, each run by hand on a
 release. A block's `mutants-<block>` rebuilds and reruns every test binary of
