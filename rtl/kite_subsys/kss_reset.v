@@ -22,26 +22,21 @@ module kss_reset (
 );
 
   reg  core_rst_reg;
-  reg  core_rst_next;
+  wire core_rst_next;
   wire reset_due;
   wire core_run;
   wire core_paused;
 
   // The request is an input only: the core reset this flop drives never clears it.
-  assign reset_due   = core_rst_req | ~init_done;
+  assign reset_due = core_rst_req | ~init_done;
 
   // Paused at the guard: the request the guard receives, un-granted. Raising the reset
   // then would cut the paused access and break the guard's hold rule, so a reset due waits
-  // for the grant or the guard's abort; falling needs no such wait.
+  // for the grant or the guard's abort; falling needs no such wait. A held core is never
+  // paused at the guard (its request is held off below), so one expression serves both
+  // the held and the running core.
   assign core_paused = m_core_req & ~m_core_grant;
-
-  always @(*) begin
-    if (core_rst_reg) begin
-      core_rst_next = reset_due;
-    end else begin
-      core_rst_next = reset_due & ~core_paused;
-    end
-  end
+  assign core_rst_next = reset_due & ~core_paused;
 
   always @(posedge clk) begin
     if (rst) begin
