@@ -162,14 +162,32 @@ struct AccessResult {
     uint64_t grant_cycle = 0;   // cycles from its first cycle to its grant
 };
 
-bool directed_access(Bench& bench, const tb::DirectedAccess& access, AccessResult* result, uint64_t limit = 2000) {
+// Queues one access on both directed cores, the shadow DELAY cycles later; the primary
+// presents it from the next cycle run.
+bool queue_access(Bench& bench, const tb::DirectedAccess& access) {
     auto* primary = dynamic_cast<tb::DirectedCore*>(bench.primary.driver.get());
-    if (!primary) return bench.fail("core_access needs directed cores");
+    if (!primary) return bench.fail("the test needs directed cores");
     primary->queue.push_back(access);
     bench.shadow_later([&bench, access] {
         auto* shadow = dynamic_cast<tb::DirectedCore*>(bench.shadow.driver.get());
         if (shadow) shadow->queue.push_back(access);
     });
+    return true;
+}
+
+tb::DirectedAccess plain_access(uint32_t byte_addr, uint8_t we, uint32_t wdata) {
+    tb::DirectedAccess access;
+    access.req.valid = true;
+    access.req.addr = byte_addr >> 2;
+    access.req.we = we;
+    access.req.wdata = wdata;
+    return access;
+}
+
+bool directed_access(Bench& bench, const tb::DirectedAccess& access, AccessResult* result, uint64_t limit = 2000) {
+    if (!queue_access(bench, access)) return false;
+    // Queuing runs no cycle, so the completion count is still the one before the access.
+    auto* primary = dynamic_cast<tb::DirectedCore*>(bench.primary.driver.get());
     const uint64_t done_before = primary->completed;
     uint64_t first = bench.cycle, pauses = 0, grant_cycle = 0;
     bool granted = false;
@@ -193,12 +211,7 @@ bool directed_access(Bench& bench, const tb::DirectedAccess& access, AccessResul
 
 bool core_access(Bench& bench, uint32_t byte_addr, uint8_t we, uint32_t wdata, AccessResult* result,
                  uint64_t limit = 2000) {
-    tb::DirectedAccess access;
-    access.req.valid = true;
-    access.req.addr = byte_addr >> 2;
-    access.req.we = we;
-    access.req.wdata = wdata;
-    return directed_access(bench, access, result, limit);
+    return directed_access(bench, plain_access(byte_addr, we, wdata), result, limit);
 }
 
 // The drivers change after a cycle without a pause, so no presented request is dropped (a
@@ -1259,28 +1272,6 @@ bool reset_from_random() {
 
 // ---- core reset and the masters' hold (section "Core reset"), the bridge after a hold
 // break (section "APB bridge") ----
-
-// Queues one access on both directed cores, the shadow DELAY cycles later; the primary
-// presents it from the next cycle run.
-bool queue_access(Bench& bench, const tb::DirectedAccess& access) {
-    auto* primary = dynamic_cast<tb::DirectedCore*>(bench.primary.driver.get());
-    if (!primary) return bench.fail("the test needs directed cores");
-    primary->queue.push_back(access);
-    bench.shadow_later([&bench, access] {
-        auto* shadow = dynamic_cast<tb::DirectedCore*>(bench.shadow.driver.get());
-        if (shadow) shadow->queue.push_back(access);
-    });
-    return true;
-}
-
-tb::DirectedAccess plain_access(uint32_t byte_addr, uint8_t we, uint32_t wdata) {
-    tb::DirectedAccess access;
-    access.req.valid = true;
-    access.req.addr = byte_addr >> 2;
-    access.req.we = we;
-    access.req.wdata = wdata;
-    return access;
-}
 
 bool expect_cycle(Bench& bench, const char* what, int64_t got, int64_t want) {
     if (got == want) return true;
