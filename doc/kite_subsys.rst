@@ -59,7 +59,8 @@ unit                role
                     record and the system status word (APB slot 3)
 ``kss_reset``       the core's reset flop, raised at an access boundary, and the masters'
                     hold: the core's request to the guard while it is held, the
-                    loader's request and grant while the RAM init runs
+                    loader's request and grant while the RAM init runs or the write
+                    that starts it is in flight
 ``kss_mon_pipe``    one register stage between the core port (and the masked interrupt
                     lines) and kite_irqmon
 ``kite_subsys``     parameters and their checks, the five blocks, the five units
@@ -370,6 +371,13 @@ second time on the grant's feed-through path. The completion (read data, bus
 error) needs the bridge request too. The read data of the data phase is a
 register, zero in every other cycle.
 
+``init_transfer`` is high in SETUP and ACCESS when the captured transfer is a
+write of slot 0 (kite_scrub) at ``PADDR`` 0x008 (CTRL) with ``PWDATA`` bit 8
+(INIT) set, the write that starts kite_scrub's init at the edge that ends its
+ACCESS. It comes from the state and the captured registers only (also in a
+SETUP whose ``PSEL`` the abort keeps low), and ``kss_reset`` holds the loader
+with it (section "Core reset").
+
 Rules:
 
 * Timing. A zero-wait completer grants in cycle 2 of the request (capture in
@@ -594,22 +602,79 @@ the guard. So ``kss_reset`` holds the masters' requests, not only the core:
 guard input                value
 =========================  =====================================================
 core ``s_core_req``        ``s_core_req & ~core_rst & init_done``
-bring-up ``s_dbg_req``     the loader's ``m_dbg_req & init_done``
+bring-up ``s_dbg_req``     the loader's ``m_dbg_req & init_done & ~init_write``
 =========================  =====================================================
 
-and the loader's ``m_dbg_grant`` is the guard's ``s_dbg_grant & init_done``
-(the guard's grant comes from its empty slot, not from the request). The
-core's ``s_core_pause`` is ``s_core_req & ~s_core_grant`` with the core's own
-request, so a held core sees its request paused, never granted. The gate needs
-no state of its own: ``init_done`` falls only with ``rst`` or at the edge that
-ends the core's own granted write of kite_scrub CTRL.INIT (the loader cannot
-reach the APB window), so it never falls while the core is paused at the
-guard, and ``core_rst`` rises only at a boundary by the table above. The one
-exception follows bad core input: a CTRL.INIT write whose request a hold break
-moved out of the window after its SETUP is still performed by its ACCESS
-(section "APB bridge"), and if the moved request is then paused, the gate
-withdraws it when ``init_done`` falls; the guard has flagged PROTOCOL already
-and charges the withdrawal to the core's next request.
+and the loader's ``m_dbg_grant`` is the guard's ``s_dbg_grant & init_done &
+~init_write`` (the guard's grant comes from its empty slot, not from the
+request, so the loader's grant is held with the request). The core's
+``s_core_pause`` is ``s_core_req & ~s_core_grant`` with the core's own
+request, so a held core sees its request paused, never granted. The core's
+gate needs no state of its own: ``init_done`` falls only with ``rst`` or at
+the edge that ends the core's own granted write of kite_scrub CTRL.INIT (the
+loader cannot reach the APB window), so it never falls while the core is
+paused at the guard, and ``core_rst`` rises only at a boundary by the table
+above. The one exception follows bad core input: a CTRL.INIT write whose
+request a hold break moved out of the window after its SETUP is still
+performed by its ACCESS (section "APB bridge"), and if the moved request is
+then paused, the gate withdraws it when ``init_done`` falls; the guard has
+flagged PROTOCOL already and charges the withdrawal to the core's next
+request.
+
+*A CTRL.INIT write in flight*, ``init_write``, is high in a cycle in which
+either holds:
+
+=====================  =================================================================
+term                   condition in the cycle
+=====================  =================================================================
+the core's request     the core's request at the guard (``s_core_req & ~core_rst &
+                       init_done``) with ``s_core_addr_next`` word 0x0800_4002 (byte
+                       0x2001_0008, kite_scrub CTRL), ``s_core_we_next`` 1111 and
+                       ``s_core_wdata`` bit 8 (INIT) set
+the bridge's transfer  the bridge's ``init_transfer`` flag (section "APB bridge"): its
+                       transfer in SETUP or ACCESS is that write, from its flops
+=====================  =================================================================
+
+Why the loader is held for the write too: the guard accepts a loader request
+into its bring-up slot whenever the slot is empty, and an access accepted
+while the core's CTRL.INIT write is on the memory port waits behind it (the
+bring-up never preempts a request the memory has seen, *kite-guard
+memory-port guard: specification*, section "Arbiter"). It would reach the RAM
+only after the init had taken it, be paused for the whole init and be aborted
+by the guard at its limit. Holding the request and the grant in every cycle
+of the write (cycle 0, the core's request; SETUP and ACCESS, both terms) keeps
+the slot empty up to the edge at which the init starts, and from there
+``init_done`` holds them. An access already in the slot in the write's first
+cycle goes to the port before the write: either it holds the port already, or
+it is pending and wins over the core's request, since the bring-up did not win
+the cycle before (the guard grants the loader only from an empty slot with no
+data phase, and a pending bring-up access takes the first free port cycle).
+The bridge's term covers a core that breaks its hold rule in the write's
+SETUP (the write is still performed by its ACCESS). The core's term
+is decided from the request as the core presents it, before the guard's
+checks: a CTRL.INIT write that the guard turns into a read (a PROTOCOL fault)
+holds the loader for its cycles and starts no init; the cost is that
+cycle's acceptance, nothing else. The term lies on no feed-through path: the
+core's address, enables and data reach only the guard's bring-up slot and the
+loader's grant (``clk``-domain flops of kite_jtag, which drives its request
+from flops, so no loop forms).
+
+The core's CTRL.INIT write (zero-wait completer) with the loader's request
+rising in its cycle 0; *D* is the first cycle with ``init_done`` high again::
+
+   cycle             0      1      2      3      4      ...    D      D+1
+   bridge state      IDLE   SETUP  ACCESS IDLE
+   m_core_req        ^^^^^^^^^^^^^^^^^^^^^\__________________________________  (the core's next request held)
+   init_transfer     _______/^^^^^^^^^^^^^\__________________________________
+   init_write        ^^^^^^^^^^^^^^^^^^^^^\__________________________________
+   init_done         ^^^^^^^^^^^^^^^^^^^^^\___________________________/^^^^^^
+   loader m_dbg_req  ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^\______
+   guard s_dbg_req   __________________________________________/^^^^^^\______
+   loader grant      __________________________________________/^^^^^^\______
+   core_rst          ____________________________/^^^^^^^^^^^^^^^^^^^^^\______  (unless the loader holds the core)
+
+The access is accepted in cycle *D* and performed in the next free port
+cycle, response OKAY.
 
 * The core is held while kite_scrub's init runs: init pauses every master
   request for the whole init (2,048 cycles at the defaults). An init started
@@ -617,13 +682,11 @@ and charges the withdrawal to the core's next request.
   RAM the core runs from. The core's next request, in the cycle after its
   CTRL write, is not passed to the guard (``init_done`` is low), and
   ``core_rst`` rises one cycle later.
-* A loader access presented during the init waits: the guard does not see the
-  request, the loader sees no grant, and the access is accepted in the first
-  cycle with ``init_done`` high and then performed. A loader access that the
-  guard accepted before a software init started, and that is still waiting
-  for the port when the init takes the RAM, is paused by the init and aborted
-  by the guard at its limit (response TIMEOUT, a TIMEOUT fault): software that
-  starts an init while a host is loading RAM races the host.
+* A loader access presented during the init, or during the core's CTRL.INIT
+  write, waits: the guard does not see the request, the loader sees no grant,
+  and the access is accepted in the first cycle with ``init_done`` high and
+  no CTRL.INIT write in flight, and then performed. The init therefore never
+  pauses a loader access that the guard has accepted.
 * The loader's request survives the reset it causes: ``core_rst`` resets only
   the core (and through the lockstep bundle its shadow); the guard, the
   scrubber, the loader and the monitors keep running, so a loader writes RAM
@@ -777,6 +840,12 @@ Feed-through paths, each with 8 ns at the slow corner:
 * With ``DELAY`` 0: the core port's return to ``shd_in`` (a wire in the
   lockstep).
 
+One register path starts at the core port's late inputs outside the guard:
+``s_core_req``, ``s_core_addr_next``, ``s_core_we_next`` and ``s_core_wdata``
+through the compare of ``init_write`` (section "Core reset") to the guard's
+bring-up slot and to kite_jtag's ``clk``-domain flops through the loader's
+grant; it has the full period less the input delay.
+
 All state is flops; no block has a RAM of its own. Size: the five blocks
 plus about 160 flops of the subsystem's units.
 
@@ -794,8 +863,11 @@ completion (unmapped slot, sub-word write) / per           2 + W
 ``PSLVERR`` answered after W wait states
 a core reset or a software init meeting a paused access;   no fault,    ``make test-kite_subsys``
 a core held in reset requesting through the init; a        every SETUP
-loader access during the init                              with its
-                                                           ACCESS
+loader access during the init or during the core's         with its
+CTRL.INIT write                                            ACCESS, the
+                                                           loader's
+                                                           response
+                                                           OKAY
 stuck APB completer: abort at exactly the guard's limit,   every abort  ``make test-kite_subsys``
 bridge and decode idle in the next cycle
 RAM accesses through the subsystem: cycles added against   0            ``make test-kite_subsys``
@@ -836,7 +908,10 @@ reset edge:
   ``core_rst`` is high or ``init_done`` low, and never falls while the guard
   has the core paused unless the core's own request fell; no bring-up request
   reaches the guard and no grant reaches the loader while ``init_done`` is
-  low.
+  low or a CTRL.INIT write is in flight; in the cycle before ``init_done``
+  falls (``rst`` low), the guard holds no accepted bring-up access that has
+  not had its response, and accepts none.
+* bridge flag: ``init_transfer`` as defined in section "APB bridge".
 
 Verification plan
 =================
@@ -863,6 +938,9 @@ of the five blocks and of the subsystem compiled in (``--assert``):
   a core reset (software init, the loader's request) arriving while the
   core's RAM, APB or system-port access is paused, a core held in reset that
   keeps requesting through the reset init, a loader access during the init,
+  a loader request that reaches the guard in cycle 0, 1 or 2 of the core's
+  CTRL.INIT write, and in the SETUP or ACCESS of a CTRL.INIT write that a
+  hold break moved out of the window,
   a hold break granted elsewhere after an internal slot's SETUP,
   bus-error record and clear, the interrupt latency of every source, the
   lockstep pair on an injected shadow fault;

@@ -36,6 +36,12 @@ localparam [3:0] KSS_SLOT_REGS_NUM = 4'd3;
 localparam [3:0] KSS_SLOT_LAST_NUM = 4'd4;
 localparam integer KSS_APB_PADDR_W = 12;
 
+// The write that starts kite_scrub's init: CTRL (byte 0x2001_0008, slot 0 offset 0x008)
+// with bit INIT set (kite-scrub memory scrubber: specification, "Register map").
+localparam [29:0] KSS_SCRUB_CTRL_WORD = 30'h0800_4002;
+localparam [11:0] KSS_SCRUB_CTRL_OFFSET = 12'h008;
+localparam integer KSS_SCRUB_CTRL_INIT_BIT = 8;
+
 // Subsystem register byte offsets (slot 3); the Plasma words map to the same offsets.
 localparam [11:0] KSS_REG_ID = 12'h000;
 localparam [11:0] KSS_REG_CONFIG = 12'h004;
