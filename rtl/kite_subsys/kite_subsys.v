@@ -1,7 +1,8 @@
 // kite-subsys top level: the reference integration of kite_guard, kite_scrub, kite_jtag,
 // kite_lockstep and kite_irqmon between a Plasma-class core (with its lockstep shadow)
 // and four 13-bit RAM banks, with the address decode, APB bridge, interrupt controller,
-// and the core reset with its hold of the masters' requests.
+// and the core reset with its hold of the masters' requests (also while the core's write
+// of kite_scrub CTRL.INIT is in flight).
 
 module kite_subsys #(
     parameter integer ADDR_W = 30,
@@ -143,6 +144,8 @@ module kite_subsys #(
   wire [                 31:0] br_wdata;
   wire                         br_grant;
   wire [                 31:0] br_rdata;
+  // The bridge's transfer is the write that starts kite_scrub's init.
+  wire                         init_transfer;
 
   // APB bus: shared phase, address and data; one select and answer per slot.
   wire [    KSS_APB_SLOTS-1:0] apb_psel;
@@ -321,7 +324,8 @@ module kite_subsys #(
       .err_valid(err_valid),
       .err_addr(err_addr),
       .err_write(err_write),
-      .err_kind(err_kind)
+      .err_kind(err_kind),
+      .init_transfer(init_transfer)
   );
 
   // Slot 4 is the external completer.
@@ -377,6 +381,10 @@ module kite_subsys #(
       .s_core_req(s_core_req),
       .m_core_req(guard_core_req),
       .m_core_grant(s_core_grant),
+      .s_core_addr(s_core_addr_next),
+      .s_core_we(s_core_we_next),
+      .s_core_wdata(s_core_wdata),
+      .init_transfer(init_transfer),
       .s_dbg_req(jtag_dbg_req),
       .s_dbg_grant(jtag_dbg_grant),
       .m_dbg_req(dbg_req),

@@ -2,7 +2,7 @@
 // slots, with the bus driven from flops (SETUP in the request's second cycle); the grant
 // comes with PREADY. A SETUP sent to the blocks' completers (slots 0..3) gets its ACCESS
 // unless the guard aborts a write; slot 4's transfer ends with its request. Bus errors go
-// out as events.
+// out as events; a flag marks a transfer that is the write starting kite_scrub's init.
 
 module kss_apb_bridge #(
     parameter integer ADDR_W = 30
@@ -37,7 +37,11 @@ module kss_apb_bridge #(
     output wire        err_valid,
     output wire [31:0] err_addr,
     output wire        err_write,
-    output wire [ 1:0] err_kind
+    output wire [ 1:0] err_kind,
+
+    // High in SETUP and ACCESS when the captured transfer is a write of kite_scrub CTRL with
+    // bit INIT set: the write that starts the init (from flops only).
+    output wire init_transfer
 );
 
   `include "kss_defs.vh"
@@ -86,6 +90,7 @@ module kss_apb_bridge #(
   wire                         access_ends;
   wire                         access_done;
   wire                         error_done;
+  wire                         scrub_ctrl_init;
   integer                      slot;
 
   assign state_idle = (state_reg == KSS_BR_IDLE);
@@ -158,6 +163,15 @@ module kss_apb_bridge #(
   assign err_write = write_reg;
   assign err_kind = state_access ? KSS_BUSERR_PSLVERR :
       (slot_reg == 5'b00000) ? KSS_BUSERR_UNMAPPED : KSS_BUSERR_SUBWORD;
+
+  // The write that starts kite_scrub's init at the edge ending its ACCESS; kss_reset holds
+  // the loader with it, also after a hold break has moved the core's request away in SETUP
+  // (the ACCESS still performs the write). Only state and captured registers feed it, never
+  // the bus qualifier, so it adds no path from the core port's late inputs and is high
+  // also in a SETUP whose PSEL the abort keeps low.
+  assign scrub_ctrl_init = slot_reg[KSS_SLOT_SCRUB] & write_reg &
+      (paddr_reg == KSS_SCRUB_CTRL_OFFSET) & wdata_reg[KSS_SCRUB_CTRL_INIT_BIT];
+  assign init_transfer = (state_setup | state_access) & scrub_ctrl_init;
 
   always @(*) begin
     case (state_reg)

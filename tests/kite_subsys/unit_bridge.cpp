@@ -20,6 +20,8 @@ namespace {
 using kss_unit::Cases;
 using kss_unit::Random;
 using kss_unit::kApbSlots;
+using kss_unit::kScrubCtrlInit;
+using kss_unit::kScrubCtrlWord;
 using kss_unit::kSlotExt;
 
 constexpr uint32_t kAddrMask = 0x3FFFFFFFu;  // ADDR_W 30
@@ -66,6 +68,7 @@ struct BridgeOut {
     uint32_t err_addr = 0;
     bool err_write = false;
     uint32_t err_kind = 0;
+    bool init_transfer = false;
 };
 
 enum class State { kIdle, kSetup, kAccess, kError };
@@ -131,6 +134,10 @@ public:
         out.err_addr = addr_ << 2;
         out.err_write = write_;
         out.err_kind = state_ == State::kError ? kind_ : kss_unit::kKindPslverr;
+        // The write that starts kite_scrub's init, from the state and the captured registers
+        // only: also in a SETUP whose PSEL the abort keeps low, and in a withheld ACCESS.
+        out.init_transfer = phase && slot_ == kss_unit::kSlotScrub && write_ && paddr_ == kss_unit::kScrubCtrlOffset &&
+                            (wdata_ & kScrubCtrlInit) != 0;
         return out;
     }
 
@@ -202,6 +209,7 @@ public:
     uint32_t m_apb_prdata[kApbSlots] = {0, 0, 0, 0, 0};
     uint32_t m_apb_pready = 0, m_apb_pslverr = 0;
     bool s_grant = false, m_apb_penable = false, m_apb_pwrite = false, err_valid = false, err_write = false;
+    bool init_transfer = false;
     uint32_t s_rdata = 0, m_apb_psel = 0, m_apb_paddr = 0, m_apb_pwdata = 0, err_addr = 0, err_kind = 0;
 
     void eval() {
@@ -219,6 +227,7 @@ public:
         err_addr = out.err_addr;
         err_write = out.err_write;
         err_kind = out.err_kind;
+        init_transfer = out.init_transfer;
     }
     void final() {}
 
@@ -414,6 +423,7 @@ private:
         got.err_addr = top_->err_addr;
         got.err_write = top_->err_write;
         got.err_kind = top_->err_kind;
+        got.init_transfer = top_->init_transfer;
     }
 
     void compare() {
@@ -429,6 +439,7 @@ private:
         log_.check(cycles, "s_grant with the bridge request", want.grant && in.req, got.grant && in.req, context);
         log_.check(cycles, "s_rdata", want.rdata, got.rdata, context);
         log_.check(cycles, "err_valid", want.err_valid, got.err_valid, context);
+        log_.check(cycles, "init_transfer", want.init_transfer, got.init_transfer, context);
         if (want.err_valid) {
             log_.check(cycles, "err_addr", want.err_addr, got.err_addr, context);
             log_.check(cycles, "err_write", want.err_write, got.err_write, context);
@@ -588,6 +599,14 @@ private:
         }
         }
         after_elsewhere_grant_ = model.state() == State::kSetup && port.port_req && !in.req && port.other_grant;
+        if (want.init_transfer) {
+            const bool sent = want.psel != 0;
+            if (model.state() == State::kAccess) {
+                cases.hit(sent ? "init_transfer high in ACCESS" : "init_transfer high in a withheld ACCESS");
+            } else {
+                cases.hit(sent ? "init_transfer high in SETUP" : "init_transfer high in a SETUP with PSEL low");
+            }
+        }
     }
 
     VerilatedContext context_;
@@ -888,6 +907,132 @@ void limit2_abort_cases(Bench& bench) {
     }
 }
 
+// What the port does in each cycle of an init_transfer case after the request's first cycle.
+enum class FlagEvent { kStill, kAbortInSetup, kDropInSetup, kMoveInSetup, kBreakInWindowInSetup, kMoveInAccess,
+                       kAbortInAccess, kRstInSetup };
+
+// The bridge's flag against the specification's values in every cycle of one request and the
+// two idle cycles after it: high in SETUP and ACCESS of a write of slot 0 at PADDR 0x008 with
+// PWDATA bit 8 set (`write_of_init`), low in IDLE and ERROR and for every other transfer.
+// `phases` is the number of cycles with the bridge in SETUP or ACCESS (0 for an error
+// completion). The grant is checked too: in the request's cycle `grant_cycle`, or never (-1).
+void flag_case(Bench& bench, const Port& port, FlagEvent event, bool write_of_init, int phases, int grant_cycle,
+               const std::string& name) {
+    Random& rng = bench.rng;
+    const Port moved = request(ram_word(rng), 0, rng.u32());
+    const Port in_window = request(kss_unit::slot_word(kss_unit::kSlotRegs, 0x10), 0, rng.u32());
+    const int request_cycles = grant_cycle >= 0 ? grant_cycle + 1 : 3;
+    int granted_at = -1;
+    for (int cycle = 0; cycle < request_cycles + 2; ++cycle) {
+        Port now = cycle < request_cycles ? port : Port();
+        if (cycle == 1 && event == FlagEvent::kAbortInSetup) now = abort_cycle(port);
+        if (cycle == 1 && event == FlagEvent::kDropInSetup) now = drop_cycle();
+        if (cycle >= 1 && cycle < request_cycles && event == FlagEvent::kMoveInSetup) now = moved;
+        if (cycle >= 1 && cycle < request_cycles && event == FlagEvent::kBreakInWindowInSetup) now = in_window;
+        if (cycle == 2 && event == FlagEvent::kMoveInAccess) now = moved;
+        if (cycle == 2 && event == FlagEvent::kAbortInAccess) now = abort_cycle(port);
+        if ((event == FlagEvent::kAbortInSetup || event == FlagEvent::kDropInSetup || event == FlagEvent::kRstInSetup ||
+             event == FlagEvent::kAbortInAccess) &&
+            cycle > (event == FlagEvent::kAbortInAccess ? 2 : 1)) {
+            now = Port();
+        }
+        // The moved request is granted by its own target in the cycle after the bridge's ACCESS.
+        if (cycle == 3 && (event == FlagEvent::kMoveInSetup || event == FlagEvent::kMoveInAccess)) {
+            now = moved;
+            now.other_grant = true;
+        }
+        bench.in.rst = cycle == 1 && event == FlagEvent::kRstInSetup;
+        bench.cycle(now);
+        bench.in.rst = false;
+        const bool high = write_of_init && cycle >= 1 && cycle <= phases;
+        bench.expect(bench.got.init_transfer == high, name + ": init_transfer not " + (high ? "high" : "low") +
+                                                          " in cycle " + std::to_string(cycle));
+        if (bench.granted && granted_at < 0) granted_at = cycle;
+    }
+    bench.expect(granted_at == grant_cycle, name + ": granted in cycle " + std::to_string(granted_at) + ", expected " +
+                                                std::to_string(grant_cycle));
+    bench.expect(bench.model.state() == State::kIdle, name + ": the bridge not idle after the case");
+    bench.run_idle(1);
+}
+
+// The bridge's flag (section "APB bridge"): the CTRL.INIT write against each of its
+// conditions broken, and the flag from flops only (an aborted or dropped SETUP, a withheld
+// ACCESS, hold breaks in SETUP and ACCESS, reset in SETUP).
+void init_transfer_cases(Bench& bench) {
+    Random& rng = bench.rng;
+    Completers& c = bench.completers;
+    c.next_wait = 0;
+    c.next_error = false;
+    c.internal_error = false;
+    for (uint32_t wdata : {rng.u32() | kScrubCtrlInit, kScrubCtrlInit, 0xFFFFFFFFu}) {
+        flag_case(bench, request(kScrubCtrlWord, kWeFull, wdata), FlagEvent::kStill, true, 2, 2,
+                  "CTRL write with INIT set");
+        bench.cases.hit("directed: init_transfer: CTRL write, INIT set: high in SETUP and ACCESS");
+    }
+    c.internal_error = true;
+    flag_case(bench, request(kScrubCtrlWord, kWeFull, rng.u32() | kScrubCtrlInit), FlagEvent::kStill, true, 2, 2,
+              "CTRL write with INIT set, PSLVERR");
+    c.internal_error = false;
+    bench.cases.hit("directed: init_transfer: CTRL.INIT write with PSLVERR: high in SETUP, ACCESS");
+    for (uint32_t wdata : {~kScrubCtrlInit, rng.u32() & ~kScrubCtrlInit, 0u}) {
+        flag_case(bench, request(kScrubCtrlWord, kWeFull, wdata), FlagEvent::kStill, false, 2, 2,
+                  "CTRL write with INIT clear");
+        bench.cases.hit("directed: init_transfer: CTRL write, INIT clear: low");
+    }
+    // Slot 0 at every offset one PADDR bit off 0x008, and offset 0x000.
+    for (uint32_t offset : {0x00Cu, 0x000u, 0x018u, 0x028u, 0x048u, 0x088u, 0x108u, 0x208u, 0x408u, 0x808u}) {
+        char name[64];
+        std::snprintf(name, sizeof name, "slot 0 offset 0x%03x write with INIT set", offset);
+        const uint32_t word = kss_unit::slot_word(kss_unit::kSlotScrub, offset);
+        flag_case(bench, request(word, kWeFull, rng.u32() | kScrubCtrlInit), FlagEvent::kStill, false, 2, 2, name);
+        bench.cases.hit("directed: init_transfer: another offset of slot 0: low");
+    }
+    for (int slot = 1; slot <= kSlotExt; ++slot) {
+        for (int wait : {0, 2}) {
+            if (slot != kSlotExt && wait != 0) continue;
+            c.next_wait = wait;
+            const uint32_t word = kss_unit::slot_word(slot, kss_unit::kScrubCtrlOffset);
+            flag_case(bench, request(word, kWeFull, rng.u32() | kScrubCtrlInit), FlagEvent::kStill, false, 2 + wait,
+                      2 + wait, "slot " + std::to_string(slot) + " offset 0x008");
+            bench.cases.hit("directed: init_transfer: offset 0x008 of slots 1..4: low");
+        }
+    }
+    c.next_wait = 0;
+    flag_case(bench, request(kScrubCtrlWord, 0, rng.u32() | kScrubCtrlInit), FlagEvent::kStill, false, 2, 2,
+              "read of CTRL");
+    bench.cases.hit("directed: init_transfer: read of CTRL (write data bit 8 set): low");
+    for (uint32_t we : kSubwordWrites) {
+        flag_case(bench, request(kScrubCtrlWord, we, rng.u32() | kScrubCtrlInit), FlagEvent::kStill, false, 0, 1,
+                  "sub-word write of CTRL");
+        bench.cases.hit("directed: init_transfer: sub-word write of CTRL (ERROR): low");
+    }
+    // From flops only: the SETUP of an aborted or dropped request (PSEL low), the withheld
+    // ACCESS of a write aborted there (the guard's limit 2), reset in SETUP.
+    flag_case(bench, request(kScrubCtrlWord, kWeFull, rng.u32() | kScrubCtrlInit), FlagEvent::kAbortInSetup, true, 1,
+              -1, "CTRL.INIT write aborted in SETUP");
+    bench.cases.hit("directed: init_transfer: CTRL.INIT write aborted in SETUP: high, PSEL low");
+    flag_case(bench, request(kScrubCtrlWord, kWeFull, rng.u32() | kScrubCtrlInit), FlagEvent::kDropInSetup, true, 1,
+              -1, "CTRL.INIT write dropped in SETUP");
+    bench.cases.hit("directed: init_transfer: CTRL.INIT write dropped in SETUP: high, PSEL low");
+    flag_case(bench, request(kScrubCtrlWord, kWeFull, rng.u32() | kScrubCtrlInit), FlagEvent::kAbortInAccess, true, 2,
+              -1, "CTRL.INIT write aborted in ACCESS");
+    bench.cases.hit("directed: init_transfer: CTRL.INIT write aborted in ACCESS: high, withheld");
+    flag_case(bench, request(kScrubCtrlWord, kWeFull, rng.u32() | kScrubCtrlInit), FlagEvent::kRstInSetup, true, 1, -1,
+              "CTRL.INIT write with rst in SETUP");
+    bench.cases.hit("directed: init_transfer: rst in the SETUP of a CTRL.INIT write: low after");
+    // Hold breaks: the write's transfer runs its SETUP and ACCESS and the flag stays high in
+    // both (the write is performed); a changed request in the window is granted by the ACCESS.
+    flag_case(bench, request(kScrubCtrlWord, kWeFull, rng.u32() | kScrubCtrlInit), FlagEvent::kMoveInSetup, true, 2,
+              -1, "CTRL.INIT write moved out of the window in SETUP");
+    bench.cases.hit("directed: init_transfer: hold break out of the window in SETUP: high");
+    flag_case(bench, request(kScrubCtrlWord, kWeFull, rng.u32() | kScrubCtrlInit), FlagEvent::kBreakInWindowInSetup,
+              true, 2, 2, "CTRL.INIT write changed in the window in SETUP");
+    bench.cases.hit("directed: init_transfer: hold break in the window in SETUP: high");
+    flag_case(bench, request(kScrubCtrlWord, kWeFull, rng.u32() | kScrubCtrlInit), FlagEvent::kMoveInAccess, true, 2,
+              -1, "CTRL.INIT write moved out of the window in ACCESS");
+    bench.cases.hit("directed: init_transfer: hold break out of the window after SETUP: high");
+}
+
 void directed(Bench& bench) {
     Random& rng = bench.rng;
     Completers& c = bench.completers;
@@ -1029,6 +1174,7 @@ void directed(Bench& bench) {
         bench.expect(bench.got.psel == 0 && !bench.got.grant && bench.got.rdata == 0, "not idle after rst");
         bench.run_idle(2);
     }
+    init_transfer_cases(bench);
 }
 
 // Random traffic within the guard's port rules: a request stays stable while un-granted except
@@ -1110,6 +1256,7 @@ private:
     }
 
     uint32_t pick_word() {
+        if (rng_.chance(0.04)) return kScrubCtrlWord;  // kite_scrub CTRL, the init's write
         const int pick = rng_.range(0, 99);
         if (pick < 25) return kss_unit::slot_word(rng_.range(0, 3), offset_of(rng_));
         if (pick < 45) return kss_unit::slot_word(kSlotExt, offset_of(rng_));
@@ -1200,6 +1347,25 @@ int main(int argc, char** argv) {
     for (const char* state : {"IDLE", "SETUP", "ACCESS", "ERROR"}) {
         cases.declare(std::string("reset in operation in ") + state);
     }
+    // The bridge's flag: directed against each of its conditions, and in the random traffic.
+    cases.declare("directed: init_transfer: CTRL write, INIT set: high in SETUP and ACCESS", 3);
+    cases.declare("directed: init_transfer: CTRL.INIT write with PSLVERR: high in SETUP, ACCESS");
+    cases.declare("directed: init_transfer: CTRL write, INIT clear: low", 3);
+    cases.declare("directed: init_transfer: another offset of slot 0: low", 10);
+    cases.declare("directed: init_transfer: offset 0x008 of slots 1..4: low", 5);
+    cases.declare("directed: init_transfer: read of CTRL (write data bit 8 set): low");
+    cases.declare("directed: init_transfer: sub-word write of CTRL (ERROR): low", 6);
+    cases.declare("directed: init_transfer: CTRL.INIT write aborted in SETUP: high, PSEL low");
+    cases.declare("directed: init_transfer: CTRL.INIT write dropped in SETUP: high, PSEL low");
+    cases.declare("directed: init_transfer: CTRL.INIT write aborted in ACCESS: high, withheld");
+    cases.declare("directed: init_transfer: rst in the SETUP of a CTRL.INIT write: low after");
+    cases.declare("directed: init_transfer: hold break out of the window in SETUP: high");
+    cases.declare("directed: init_transfer: hold break in the window in SETUP: high");
+    cases.declare("directed: init_transfer: hold break out of the window after SETUP: high");
+    cases.declare("init_transfer high in SETUP");
+    cases.declare("init_transfer high in ACCESS");
+    cases.declare("init_transfer high in a SETUP with PSEL low");
+    cases.declare("init_transfer high in a withheld ACCESS");
 
     // Random initial state: a few cycles of noise before the first reset edge.
     Random& rng = bench.rng;

@@ -95,9 +95,17 @@ constexpr uint32_t kSysUartByte = 0x20000000u;       // system port (the Plasma 
 constexpr uint32_t kSysHighByte = 0x40000000u;       // system port, above the RAM window
 constexpr int kSlotCount = 16;                       // slots 0..15 in word address bits 13..10
 constexpr int kSlotLastMapped = 4;                   // slots 5..15 are unmapped
+constexpr int kSlotScrub = 0;
 constexpr int kSlotRegs = 3;
 constexpr int kSlotExt = 4;
 constexpr int kApbSlots = 5;
+
+// The write that starts kite_scrub's init: CTRL at slot 0 offset 0x008 (byte 0x2001_0008) with
+// bit INIT set (section "Core reset", a CTRL.INIT write in flight).
+constexpr uint32_t kScrubCtrlByte = 0x20010008u;
+constexpr uint32_t kScrubCtrlOffset = 0x008u;
+constexpr int kScrubCtrlInitBit = 8;
+constexpr uint32_t kScrubCtrlInit = 1u << kScrubCtrlInitBit;
 
 // Bus-error kinds (section "APB bridge", Errors).
 constexpr uint32_t kKindPslverr = 0;
@@ -105,6 +113,8 @@ constexpr uint32_t kKindUnmapped = 1;
 constexpr uint32_t kKindSubword = 2;
 
 constexpr uint32_t word_of(uint32_t byte_address) { return byte_address >> 2; }
+
+constexpr uint32_t kScrubCtrlWord = word_of(kScrubCtrlByte);  // 0x0800_4002
 
 constexpr uint32_t slot_word(int slot, uint32_t offset) {
     return word_of(kApbBaseByte + 0x1000u * uint32_t(slot) + (offset & 0xFFCu));

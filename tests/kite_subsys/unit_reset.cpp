@@ -18,6 +18,11 @@ namespace {
 
 using kss_unit::Cases;
 using kss_unit::Random;
+using kss_unit::kScrubCtrlInit;
+using kss_unit::kScrubCtrlWord;
+
+constexpr uint32_t kAddrMask = 0x3FFFFFFFu;  // ADDR_W 30
+constexpr uint32_t kWeFull = 0xF;
 
 // The guard's limit at the default TIMEOUT: a paused access is aborted, and the core granted,
 // in its cycle 256.
@@ -31,6 +36,11 @@ struct ResetIn {
     bool m_core_grant = false;
     bool s_dbg_req = false;
     bool m_dbg_grant = false;
+    // The core's request fields as the core drives them, and the bridge's flag.
+    uint32_t s_core_addr = 0;  // s_core_addr_next, a word address
+    uint32_t s_core_we = 0;
+    uint32_t s_core_wdata = 0;
+    bool init_transfer = false;
 };
 
 struct ResetOut {
@@ -56,18 +66,37 @@ const char* row_name(Row row) {
 }
 
 // The unit's model. core_rst is unknown until the first reset edge; the hold's gates on the
-// loader's request and grant have no state and are known from the first cycle.
+// loader's request and grant have no state of their own and are known from the first cycle
+// whenever the core's term of init_write does not depend on core_rst.
 class ResetModel {
 public:
     bool known() const { return known_; }
     bool core_rst() const { return core_rst_; }
 
+    // The request fields of a write of kite_scrub CTRL with bit INIT set, as the core presents
+    // them (before the guard's checks).
+    static bool ctrl_init_fields(const ResetIn& in) {
+        return (in.s_core_addr & kAddrMask) == kScrubCtrlWord && in.s_core_we == kWeFull &&
+               (in.s_core_wdata & kScrubCtrlInit) != 0;
+    }
+
+    bool core_req_at_guard(const ResetIn& in) const { return in.s_core_req && !core_rst_ && in.init_done; }
+
+    // *A CTRL.INIT write in flight*: the core's request at the guard is that write, or the
+    // bridge's transfer in SETUP or ACCESS is (its flag).
+    bool core_term(const ResetIn& in) const { return core_req_at_guard(in) && ctrl_init_fields(in); }
+    bool init_write(const ResetIn& in) const { return core_term(in) || in.init_transfer; }
+
+    bool hold_known(const ResetIn& in) const {
+        return known_ || in.init_transfer || !(in.s_core_req && in.init_done && ctrl_init_fields(in));
+    }
+
     ResetOut eval(const ResetIn& in) const {
         ResetOut out;
         out.core_rst = core_rst_;
-        out.m_core_req = in.s_core_req && !core_rst_ && in.init_done;
-        out.m_dbg_req = in.s_dbg_req && in.init_done;
-        out.s_dbg_grant = in.m_dbg_grant && in.init_done;
+        out.m_core_req = core_req_at_guard(in);
+        out.m_dbg_req = in.s_dbg_req && in.init_done && !init_write(in);
+        out.s_dbg_grant = in.m_dbg_grant && in.init_done && !init_write(in);
         return out;
     }
 
@@ -106,7 +135,8 @@ class Vkss_reset {
 public:
     explicit Vkss_reset(VerilatedContext*) {}
     bool clk = false, rst = false, core_rst_req = false, init_done = false, s_core_req = false;
-    bool m_core_grant = false, s_dbg_req = false, m_dbg_grant = false;
+    bool m_core_grant = false, s_dbg_req = false, m_dbg_grant = false, init_transfer = false;
+    uint32_t s_core_addr = 0, s_core_we = 0, s_core_wdata = 0;
     bool m_core_req = false, s_dbg_grant = false, m_dbg_req = false, core_rst = true;
 
     void eval() {
@@ -131,6 +161,10 @@ private:
         in.m_core_grant = m_core_grant;
         in.s_dbg_req = s_dbg_req;
         in.m_dbg_grant = m_dbg_grant;
+        in.s_core_addr = s_core_addr;
+        in.s_core_we = s_core_we;
+        in.s_core_wdata = s_core_wdata;
+        in.init_transfer = init_transfer;
         return in;
     }
     ResetModel model_;
@@ -185,6 +219,7 @@ public:
         count();
         const ResetIn now = in;
         const bool core_rst_before = model.core_rst() && model.known();
+        model_term_ = model.known() && model.core_term(in);
         model.edge(in);
         guard_edge(now, want);
         context_.timeInc(1);
@@ -238,14 +273,23 @@ private:
         top_->m_core_grant = in.m_core_grant;
         top_->s_dbg_req = in.s_dbg_req;
         top_->m_dbg_grant = in.m_dbg_grant;
+        top_->s_core_addr = in.s_core_addr & kAddrMask;
+        top_->s_core_we = in.s_core_we & 0xFu;
+        top_->s_core_wdata = in.s_core_wdata;
+        top_->init_transfer = in.init_transfer;
     }
 
     void compare() {
-        char context[160];
-        std::snprintf(context, sizeof context, " (rst %d core_rst_req %d init_done %d s_core_req %d grant %d)", in.rst,
-                      in.core_rst_req, in.init_done, in.s_core_req, in.m_core_grant);
-        log_.check(cycles, "m_dbg_req", want.m_dbg_req, got.m_dbg_req, context);
-        log_.check(cycles, "s_dbg_grant", want.s_dbg_grant, got.s_dbg_grant, context);
+        char context[240];
+        std::snprintf(context, sizeof context,
+                      " (rst %d core_rst_req %d init_done %d s_core_req %d grant %d addr 0x%08x we %x wdata 0x%08x"
+                      " init_transfer %d)",
+                      in.rst, in.core_rst_req, in.init_done, in.s_core_req, in.m_core_grant, in.s_core_addr & kAddrMask,
+                      in.s_core_we, in.s_core_wdata, in.init_transfer);
+        if (model.hold_known(in)) {
+            log_.check(cycles, "m_dbg_req", want.m_dbg_req, got.m_dbg_req, context);
+            log_.check(cycles, "s_dbg_grant", want.s_dbg_grant, got.s_dbg_grant, context);
+        }
         if (!model.known()) return;
         log_.check(cycles, "core_rst", want.core_rst, got.core_rst, context);
         log_.check(cycles, "m_core_req", want.m_core_req, got.m_core_req, context);
@@ -269,8 +313,9 @@ private:
         }
         if (in.s_dbg_req && !in.init_done) cases.hit("loader request held from the guard during the init");
         if (in.m_dbg_grant && !in.init_done) cases.hit("guard's bring-up grant held from the loader during the init");
+        count_init_write();
         // A loader access that waited through the init and is accepted as soon as it ends.
-        const bool accepted = in.s_dbg_req && in.m_dbg_grant && in.init_done;
+        const bool accepted = want.m_dbg_req && want.s_dbg_grant;
         if (accepted) {
             cases.hit(dbg_waited_init_ && !init_done_before_
                           ? "loader access accepted in the first cycle with init_done high"
@@ -304,10 +349,49 @@ private:
         }
     }
 
+    // The terms of init_write with the init running (the loader held by init_done) and not: the
+    // loader's request or the guard's grant held by each term alone and by both, passed with
+    // neither, and the core's CTRL.INIT fields that do not make the core's term.
+    void count_init_write() {
+        if (in.rst || !in.init_done || !(in.s_dbg_req || in.m_dbg_grant)) return;
+        const bool core_term = model.core_term(in);
+        if (core_term && in.init_transfer) {
+            cases.hit("init_write: both terms hold the loader");
+        } else if (core_term) {
+            cases.hit("init_write: the core's term alone holds the loader");
+        } else if (in.init_transfer) {
+            cases.hit("init_write: init_transfer alone holds the loader");
+        } else {
+            cases.hit("init_write low: the loader's request and grant passed");
+        }
+        if (core_term || in.init_transfer || !in.s_core_req) return;
+        const uint32_t word = in.s_core_addr & kAddrMask;
+        const bool init_data = (in.s_core_wdata & kScrubCtrlInit) != 0;
+        const uint32_t off = word ^ kScrubCtrlWord;
+        if (model.core_rst() && ResetModel::ctrl_init_fields(in)) {
+            cases.hit("CTRL.INIT fields from a core held by core_rst: the loader passed");
+        } else if (model.core_rst()) {
+            return;
+        } else if (off != 0 && (off & (off - 1)) == 0 && in.s_core_we == kWeFull && init_data) {
+            cases.hit("CTRL.INIT fields one address bit off: the loader passed");
+        } else if (off == 0 && in.s_core_we != kWeFull && init_data) {
+            cases.hit("CTRL.INIT fields with enables other than 1111: the loader passed");
+        } else if (off == 0 && in.s_core_we == kWeFull && !init_data) {
+            cases.hit("CTRL full-word write with INIT clear: the loader passed");
+        }
+    }
+
     // The environment's rules (section "Core reset"), assumed by the random stimulus:
-    // - init_done falls only at an edge ending a cycle with rst high or with a granted core
-    //   access at the guard (m_core_req and m_core_grant): the software init's CTRL write;
-    //   it rises whenever the init ends;
+    // - init_done falls only at an edge ending a cycle with rst high or with a CTRL.INIT write
+    //   performed: the core's granted write at the guard (the software init), or the last
+    //   cycle of the bridge's flag alone (a write that a hold break moved, performed by its
+    //   ACCESS); a write the guard turned into a read starts none; it rises whenever the
+    //   init ends;
+    // - the core's request fields are kept while its request is paused except at a hold
+    //   break; a new request is a CTRL.INIT write, a near miss of one, or any request; a
+    //   core held in reset presents any fields;
+    // - init_transfer is high for the two cycles (SETUP, ACCESS) after most of the core's
+    //   CTRL.INIT requests at the guard, and now and then alone for one to three cycles;
     // - the guard grants only the core request it receives (kite-guard: s_core_grant is low
     //   whenever s_core_req is low), after 0 .. 40 cycles or at its limit (the abort);
     // - the guard's bring-up grant is any level, independent of the request (its empty slot);
@@ -326,27 +410,46 @@ private:
         if (next.rst && !now.rst) cases.hit("resets in operation");
         next.core_rst_req = now.core_rst_req != rng.chance(now.core_rst_req ? 0.03 : 0.006);
         const bool granted = !now.rst && want.m_core_req && now.m_core_grant;
+        const bool write_granted = granted && ResetModel::ctrl_init_fields(now);
+        const bool transfer_ends = !now.rst && now.init_transfer && transfer_left_ == 0;
         if (now.rst) {
             next.init_done = rng.chance(0.1);
             init_left_ = rng.range(0, 40);
         } else if (!now.init_done) {
             next.init_done = init_left_ == 0;
             if (init_left_ > 0) --init_left_;
-        } else if (granted && rng.chance(0.04)) {
+        } else if ((write_granted && rng.chance(0.7)) || (transfer_ends && !write_granted && rng.chance(0.3))) {
             next.init_done = false;
             init_left_ = rng.range(0, 30);
-            cases.hit("init_done falls after a granted core access (software init)");
+            cases.hit(write_granted ? "init_done falls after a granted core access (software init)"
+                                    : "init_done falls after init_transfer alone (a moved CTRL.INIT write)");
         } else {
             next.init_done = true;
+        }
+        if (now.rst) {
+            next.init_transfer = false;
+            transfer_left_ = 0;
+        } else if (transfer_left_ > 0) {
+            next.init_transfer = true;
+            --transfer_left_;
+        } else if (!now.init_transfer && model_term_ && rng.chance(0.8)) {
+            next.init_transfer = true;
+            transfer_left_ = 1;
+        } else {
+            next.init_transfer = rng.chance(0.01);
+            if (next.init_transfer) transfer_left_ = rng.range(0, 2);
         }
         // The core: held in reset (core_rst after this edge) it requests as its reset mode says.
         if (model.core_rst()) {
             if (!core_rst_before) held_tied_ = rng.chance(0.6);
             next.s_core_req = held_tied_ || rng.chance(0.5);
+            if (rng.chance(0.5)) core_fields(next);
         } else if (now.s_core_req && !now.m_core_grant) {
             next.s_core_req = !rng.chance(0.02);
+            if (rng.chance(0.02)) core_fields(next);  // a hold break
         } else {
             next.s_core_req = rng.chance(0.85);
+            core_fields(next);
         }
         if (now.rst) {
             next.s_dbg_req = false;
@@ -359,6 +462,21 @@ private:
         in = next;
     }
 
+    void core_fields(ResetIn& next) {
+        const int pick = rng.range(0, 99);
+        next.s_core_wdata = rng.u32();
+        if (pick < 20) {
+            next.s_core_addr = kScrubCtrlWord;
+            next.s_core_we = rng.chance(0.75) ? kWeFull : uint32_t(rng.range(0, 15));
+        } else if (pick < 30) {
+            next.s_core_addr = kScrubCtrlWord ^ (1u << rng.range(0, 29));
+            next.s_core_we = kWeFull;
+        } else {
+            next.s_core_addr = rng.u32() & kAddrMask;
+            next.s_core_we = rng.chance(0.5) ? 0u : uint32_t(rng.range(1, 15));
+        }
+    }
+
     VerilatedContext context_;
     std::unique_ptr<Vkss_reset> top_;
     tb_unit::MismatchLog log_;
@@ -369,8 +487,10 @@ private:
     bool dbg_waited_init_ = false;
     bool init_done_before_ = false;
     bool held_tied_ = true;
+    bool model_term_ = false;  // the core's term of init_write in the cycle last run
     int rst_left_ = 0;
     int init_left_ = 0;
+    int transfer_left_ = 0;
 };
 
 // A running core: out of reset, init done, nothing requested.
@@ -455,6 +575,9 @@ void due_while_paused(Bench& bench, int paused, int after) {
 void software_init(Bench& bench, int latency, int init) {
     settle_running(bench);
     bench.latency_setting = latency;
+    bench.in.s_core_addr = kScrubCtrlWord;
+    bench.in.s_core_we = kWeFull;
+    bench.in.s_core_wdata = bench.rng.u32() | kScrubCtrlInit;
     for (int cycle = 0; cycle <= latency; ++cycle) {
         bench.in.s_core_req = true;
         bench.cycle();
@@ -462,6 +585,8 @@ void software_init(Bench& bench, int latency, int init) {
     }
     bench.expect(bench.in.m_core_grant, "software init: the CTRL write is granted");
     bench.latency_setting = 0;
+    bench.in.s_core_addr = 0x40;  // the core's next request: a fetch from RAM
+    bench.in.s_core_we = 0;
     for (int cycle = 1; cycle <= init + 3; ++cycle) {
         bench.in.init_done = cycle > init;
         bench.cycle();
@@ -539,6 +664,192 @@ void reset_in_operation(Bench& bench) {
     bench.run(2);
 }
 
+// The core's request fields as the core presents them in one cycle.
+struct CoreFields {
+    bool req = false;
+    uint32_t addr = 0;
+    uint32_t we = 0;
+    uint32_t wdata = 0;
+};
+
+CoreFields ctrl_init_write(Random& rng) {
+    CoreFields fields;
+    fields.req = true;
+    fields.addr = kScrubCtrlWord;
+    fields.we = kWeFull;
+    fields.wdata = rng.u32() | kScrubCtrlInit;
+    return fields;
+}
+
+void present(Bench& bench, const CoreFields& fields) {
+    bench.in.s_core_req = fields.req;
+    bench.in.s_core_addr = fields.addr;
+    bench.in.s_core_we = fields.we;
+    bench.in.s_core_wdata = fields.wdata;
+}
+
+// One cycle of a running system with the core's request fields and the bridge's flag as given,
+// the loader requesting and the guard's bring-up slot empty (its grant high), unless told: the
+// loader's request at the guard and the guard's grant at the loader are both held or both
+// passed, as the specification's terms say (`held`), apart from the model. The core's
+// request is granted in the cycle; a granted CTRL.INIT write starts the init, which ends
+// after a few cycles, and the system runs again.
+void hold_probe(Bench& bench, const CoreFields& fields, bool init_transfer, bool held, const std::string& what,
+                const std::string& case_name, bool dbg_req = true, bool dbg_grant = true) {
+    bench.latency_setting = 0;
+    present(bench, fields);
+    bench.in.init_transfer = init_transfer;
+    bench.in.s_dbg_req = dbg_req;
+    bench.in.m_dbg_grant = dbg_grant;
+    const bool core_running = !bench.model.core_rst() && bench.in.init_done;
+    bench.cycle();
+    bench.expect(bench.got.m_dbg_req == (dbg_req && !held), what + ": the loader's request at the guard");
+    bench.expect(bench.got.s_dbg_grant == (dbg_grant && !held), what + ": the guard's grant at the loader");
+    bench.expect(bench.got.m_core_req == (fields.req && core_running), what + ": the core's request at the guard");
+    bench.cases.hit(case_name);
+    const bool init_starts = fields.req && core_running && ResetModel::ctrl_init_fields(bench.in);
+    present(bench, CoreFields());
+    bench.in.init_transfer = false;
+    bench.in.s_dbg_req = false;
+    bench.in.m_dbg_grant = false;
+    if (init_starts) {
+        bench.in.init_done = false;
+        bench.run(3);
+    }
+    settle_running(bench);
+}
+
+// Each condition of the core's term alone broken, the others met: the loader passes, except
+// with init_done low, where the init holds it; then init_transfer alone, both terms, neither.
+void init_write_terms(Bench& bench) {
+    Random& rng = bench.rng;
+    settle_running(bench);
+    hold_probe(bench, ctrl_init_write(rng), false, true, "the core's CTRL.INIT write",
+               "directed: the core's CTRL.INIT write alone holds the loader");
+    // Data bit 8 set with every other bit clear, and with every bit set.
+    CoreFields only_init = ctrl_init_write(rng);
+    only_init.wdata = kScrubCtrlInit;
+    hold_probe(bench, only_init, false, true, "the core's CTRL.INIT write, data 0x100",
+               "directed: the core's CTRL.INIT write alone holds the loader");
+    CoreFields all_set = ctrl_init_write(rng);
+    all_set.wdata = 0xFFFFFFFFu;
+    hold_probe(bench, all_set, false, true, "the core's CTRL.INIT write, data all ones",
+               "directed: the core's CTRL.INIT write alone holds the loader");
+    for (int bit = 0; bit < 30; ++bit) {
+        CoreFields fields = ctrl_init_write(rng);
+        fields.addr ^= 1u << bit;
+        hold_probe(bench, fields, false, false, "address bit " + std::to_string(bit) + " off the CTRL word",
+                   "directed: core term broken by one address bit (30 positions): loader passed");
+    }
+    // 0111, 1110 and 0000 first, then the other patterns.
+    for (uint32_t we : {0x7u, 0xEu, 0x0u, 0x1u, 0x2u, 0x3u, 0x4u, 0x5u, 0x6u, 0x8u, 0x9u, 0xAu, 0xBu, 0xCu, 0xDu}) {
+        CoreFields fields = ctrl_init_write(rng);
+        fields.we = we;
+        char what[64];
+        std::snprintf(what, sizeof what, "enables %x%x%x%x", (we >> 3) & 1, (we >> 2) & 1, (we >> 1) & 1, we & 1);
+        hold_probe(bench, fields, false, false, what,
+                   "directed: core term broken by enables not 1111 (15 patterns): loader passed");
+    }
+    CoreFields init_clear = ctrl_init_write(rng);
+    init_clear.wdata = ~kScrubCtrlInit;
+    hold_probe(bench, init_clear, false, false, "data bit 8 clear, the other bits set",
+               "directed: core term broken by data bit 8 clear, others set: loader passed");
+    CoreFields no_request = ctrl_init_write(rng);
+    no_request.req = false;
+    hold_probe(bench, no_request, false, false, "the CTRL.INIT fields without the core's request",
+               "directed: core term broken by the core's request low: the loader passed");
+    // The core held by core_rst (the loader's core-reset request): its CTRL.INIT write does not
+    // reach the guard, so it holds nothing.
+    bench.in.core_rst_req = true;
+    bench.run(2);
+    bench.expect(bench.got.core_rst, "the core held by the loader's core-reset request");
+    hold_probe(bench, ctrl_init_write(rng), false, false, "the CTRL.INIT write of a core held by core_rst",
+               "directed: core term broken by core_rst (a held core's write): loader passed");
+    bench.in.core_rst_req = true;
+    bench.run(2);
+    hold_probe(bench, ctrl_init_write(rng), true, true, "init_transfer with the core held by core_rst",
+               "directed: init_transfer alone holds the loader's request and grant");
+    // init_done low, in the init that a granted CTRL.INIT write started: the core's request does
+    // not reach the guard and the init holds the loader.
+    bench.latency_setting = 0;
+    present(bench, ctrl_init_write(rng));
+    bench.cycle();
+    bench.expect(bench.in.m_core_grant, "the CTRL.INIT write that starts the init granted");
+    bench.in.init_done = false;
+    hold_probe(bench, ctrl_init_write(rng), false, true, "the CTRL.INIT write with init_done low",
+               "directed: core term broken by init_done low: the loader held by the init");
+    bench.in.init_done = true;
+    settle_running(bench);
+    CoreFields read = ctrl_init_write(rng);
+    read.we = 0;
+    hold_probe(bench, read, true, true, "init_transfer, the core reading CTRL",
+               "directed: init_transfer alone holds the loader's request and grant");
+    hold_probe(bench, CoreFields(), true, true, "init_transfer, no core request",
+               "directed: init_transfer alone holds the loader's request and grant");
+    CoreFields ram_write;
+    ram_write.req = true;
+    ram_write.addr = 0x100;
+    ram_write.we = kWeFull;
+    ram_write.wdata = kScrubCtrlInit;
+    hold_probe(bench, ram_write, true, true, "init_transfer, the core writing RAM",
+               "directed: init_transfer alone holds the loader's request and grant");
+    hold_probe(bench, ctrl_init_write(rng), true, true, "both terms",
+               "directed: both terms hold the loader's request and grant");
+    // Neither term: the loader's request and the guard's grant each passed as they are.
+    for (int pattern = 1; pattern <= 3; ++pattern) {
+        const bool dbg_req = (pattern & 1) != 0;
+        const bool dbg_grant = (pattern & 2) != 0;
+        hold_probe(bench, read, false, false, "neither term, the core reading CTRL",
+                   "directed: neither term: the loader's request and the guard's grant passed", dbg_req, dbg_grant);
+        hold_probe(bench, ram_write, false, false, "neither term, the core writing RAM",
+                   "directed: neither term: the loader's request and the guard's grant passed", dbg_req, dbg_grant);
+    }
+}
+
+// The specification's figure: the core's CTRL.INIT write to a zero-wait completer (granted in
+// its cycle 2; the bridge's SETUP in cycle 1 and ACCESS in cycle 2, its flag high in both),
+// the loader's request rising in cycle `rise` of the write (0, 1 or 2) and held until its
+// grant; init_done is low from cycle 3 and high again from cycle D. The loader's access is
+// accepted in cycle D and no earlier; core_rst rises in cycle 4 and falls in cycle D+1. With
+// `hold_break`, the core breaks its hold rule in the write's SETUP (a read elsewhere, paused
+// there): the write is still performed by its ACCESS, and the bridge's flag alone holds the
+// loader in cycles 1 and 2.
+void ctrl_init_write_figure(Bench& bench, int rise, int init, bool hold_break) {
+    settle_running(bench);
+    const CoreFields write = ctrl_init_write(bench.rng);
+    CoreFields next;  // the core's next request (or the moved one): a read of RAM
+    next.req = true;
+    next.addr = 0x80;
+    const int done = 3 + init;  // D
+    const std::string name = std::string(hold_break ? "hold break in SETUP" : "figure") +
+                             ", loader request from cycle " + std::to_string(rise);
+    bench.latency_setting = hold_break ? 8 : 2;
+    bool accepted = false;
+    for (int cycle = 0; cycle <= done + 1; ++cycle) {
+        present(bench, cycle == 0 || (cycle <= 2 && !hold_break) ? write : next);
+        bench.in.init_transfer = cycle == 1 || cycle == 2;
+        bench.in.init_done = cycle < 3 || cycle >= done;
+        bench.in.s_dbg_req = cycle >= rise && !accepted;
+        bench.in.m_dbg_grant = cycle != done + 1;  // the accepted access fills the guard's slot
+        bench.cycle();
+        const std::string at = name + ", cycle " + std::to_string(cycle);
+        bench.expect(bench.got.m_dbg_req == (cycle == done), at + ": the loader's request at the guard");
+        bench.expect(bench.got.s_dbg_grant == (cycle == done), at + ": the guard's grant at the loader");
+        if (cycle <= done) bench.expect(bench.got.m_core_req == (cycle <= 2), at + ": the core's request at the guard");
+        bench.expect(bench.got.core_rst == (cycle >= 4 && cycle <= done), at + ": core_rst");
+        if (cycle == 2 && !hold_break) bench.expect(bench.in.m_core_grant, at + ": the write granted");
+        accepted = accepted || (bench.got.m_dbg_req && bench.got.s_dbg_grant);
+    }
+    bench.cases.hit(hold_break ? "directed: hold break in the write's SETUP: flag alone holds, accepted in D"
+                               : "directed: loader request from cycle " + std::to_string(rise) +
+                                     " of a CTRL.INIT write, accepted in D");
+    present(bench, CoreFields());
+    bench.in.init_transfer = false;
+    bench.in.s_dbg_req = false;
+    bench.in.m_dbg_grant = false;
+    settle_running(bench);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -567,9 +878,32 @@ int main(int argc, char** argv) {
                              "loader access accepted with init_done high",
                              "resets in operation",
                              "reset in operation with core_rst low",
-                             "reset in operation with the core paused at the guard"}) {
+                             "reset in operation with the core paused at the guard",
+                             "init_done falls after init_transfer alone (a moved CTRL.INIT write)",
+                             "init_write: the core's term alone holds the loader",
+                             "init_write: init_transfer alone holds the loader",
+                             "init_write: both terms hold the loader",
+                             "init_write low: the loader's request and grant passed",
+                             "CTRL.INIT fields from a core held by core_rst: the loader passed",
+                             "CTRL.INIT fields one address bit off: the loader passed",
+                             "CTRL.INIT fields with enables other than 1111: the loader passed",
+                             "CTRL full-word write with INIT clear: the loader passed",
+                             "directed: the core's CTRL.INIT write alone holds the loader",
+                             "directed: core term broken by data bit 8 clear, others set: loader passed",
+                             "directed: core term broken by the core's request low: the loader passed",
+                             "directed: core term broken by core_rst (a held core's write): loader passed",
+                             "directed: core term broken by init_done low: the loader held by the init",
+                             "directed: init_transfer alone holds the loader's request and grant",
+                             "directed: both terms hold the loader's request and grant",
+                             "directed: loader request from cycle 0 of a CTRL.INIT write, accepted in D",
+                             "directed: loader request from cycle 1 of a CTRL.INIT write, accepted in D",
+                             "directed: loader request from cycle 2 of a CTRL.INIT write, accepted in D",
+                             "directed: hold break in the write's SETUP: flag alone holds, accepted in D"}) {
         cases.declare(name);
     }
+    cases.declare("directed: core term broken by one address bit (30 positions): loader passed", 30);
+    cases.declare("directed: core term broken by enables not 1111 (15 patterns): loader passed", 15);
+    cases.declare("directed: neither term: the loader's request and the guard's grant passed", 6);
     // Random initial state: a few cycles of random inputs before the first reset edge.
     Random& rng = bench.rng;
     for (int i = 0; i < 4; ++i) {
@@ -579,6 +913,10 @@ int main(int argc, char** argv) {
         bench.in.s_core_req = rng.chance(0.5);
         bench.in.s_dbg_req = rng.chance(0.5);
         bench.in.m_dbg_grant = rng.chance(0.5);
+        bench.in.s_core_addr = rng.chance(0.5) ? kScrubCtrlWord : rng.u32() & kAddrMask;
+        bench.in.s_core_we = rng.chance(0.5) ? kWeFull : rng.u32() & 0xFu;
+        bench.in.s_core_wdata = rng.u32();
+        bench.in.init_transfer = rng.chance(0.5);
         bench.cycle();
     }
     system_reset_timeline(bench, 16);
@@ -589,6 +927,9 @@ int main(int argc, char** argv) {
     software_init(bench, 2, 5);
     loader_during_init(bench, 12);
     reset_in_operation(bench);
+    init_write_terms(bench);
+    for (int rise : {0, 1, 2}) ctrl_init_write_figure(bench, rise, 6, false);
+    ctrl_init_write_figure(bench, 0, 6, true);
     const long directed_cycles = bench.cycles;
     // Random stimulus within the environment's rules, resets in operation included.
     bench.latency_setting = -1;

@@ -32,3 +32,4 @@ rtl/kite_irqmon/sva/kite_irqmon_sva.sv
 rtl/kite_subsys/sva/kss_decode_sva.sv
 rtl/kite_subsys/sva/kss_apb_bridge_sva.sv
 rtl/kite_subsys/sva/kss_reset_sva.sv
+rtl/kite_subsys/sva/kite_subsys_sva.sv

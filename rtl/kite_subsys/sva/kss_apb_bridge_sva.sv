@@ -1,7 +1,7 @@
 // Bound checker for kss_apb_bridge, from the specification's "APB bridge": the AMBA 3 APB
 // sequence (every SETUP of slots 0..3 with its ACCESS unless the write is aborted), address
 // and data stable through ACCESS, one transfer per request, the grant only at a completion,
-// and a withdrawn request ended in its own cycle.
+// a withdrawn request ended in its own cycle, and the flag of a kite_scrub CTRL.INIT write.
 module kss_apb_bridge_sva #(
     parameter integer ADDR_W = 30
 ) (
@@ -12,6 +12,10 @@ module kss_apb_bridge_sva #(
     input wire s_core_req,
     input wire [ADDR_W-1:0] s_addr,
     input wire [3:0] s_we,
+    // Only the INIT bit of the write data names the write that starts the init.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [31:0] s_wdata,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire s_grant,
     input wire [31:0] s_rdata,
     input wire [4:0] m_apb_psel,
@@ -22,6 +26,7 @@ module kss_apb_bridge_sva #(
     input wire [4:0] m_apb_pready,
     input wire [4:0] m_apb_pslverr,
     input wire err_valid,
+    input wire init_transfer,
     input wire [1:0] state_reg
 );
   // Simulation-only checker state: valid from the first reset edge, so this one flag needs
@@ -30,6 +35,15 @@ module kss_apb_bridge_sva #(
   logic seen_reset_reg = 1'b0;
   /* verilator lint_on PROCASSINIT */
   always_ff @(posedge clk) if (rst) seen_reset_reg <= 1'b1;
+
+  // The bridge's states, and the write that starts kite_scrub's init written again from the
+  // specification's register map (CTRL at byte 0x2001_0008, slot 0 offset 0x008, bit INIT).
+  localparam logic [1:0] BR_IDLE = 2'd0;
+  localparam logic [1:0] BR_SETUP = 2'd1;
+  localparam logic [1:0] BR_ACCESS = 2'd2;
+  localparam logic [1:0] BR_ERROR = 2'd3;
+  localparam logic [29:0] SCRUB_CTRL_WORD = 30'h0800_4002;
+  localparam integer SCRUB_CTRL_INIT_BIT = 8;
 
   logic apb_setup;
   logic apb_access;
@@ -80,6 +94,22 @@ module kss_apb_bridge_sva #(
     last_we_reg <= s_we;
   end
   assign own_request = s_req && transfer_kept_reg;
+
+  // The checker's own copy of the flag: a SETUP carries the request of the cycle before (the
+  // idle cycle that took it), and an ACCESS the transfer of its SETUP; in the window, word
+  // 0x0800_4002 is slot 0 at PADDR 0x008.
+  logic req_ctrl_init;
+  logic last_req_ctrl_init_reg;
+  logic exp_init_transfer;
+  logic last_exp_init_transfer_reg;
+  assign req_ctrl_init = (s_addr == SCRUB_CTRL_WORD) && (s_we != 4'b0000) &&
+      s_wdata[SCRUB_CTRL_INIT_BIT];
+  always_ff @(posedge clk) begin
+    last_req_ctrl_init_reg <= req_ctrl_init;
+    last_exp_init_transfer_reg <= exp_init_transfer;
+  end
+  assign exp_init_transfer = (state_reg == BR_SETUP) ? last_req_ctrl_init_reg :
+      (state_reg == BR_ACCESS) ? last_exp_init_transfer_reg : 1'b0;
 
   a_penable_with_psel :
   assert property (@(posedge clk) disable iff (!seen_reset_reg)
@@ -155,13 +185,13 @@ module kss_apb_bridge_sva #(
   // the window then is captured anew from the next cycle.
   a_idle_after_foreign_access :
   assert property (@(posedge clk) disable iff (!seen_reset_reg)
-      last_foreign_access_reg |-> state_reg == 2'd0)
+      last_foreign_access_reg |-> state_reg == BR_IDLE)
   else $error("bridge: not idle after an ACCESS whose request had left the window");
 
   // Only an internal slot's SETUP for a moved request goes on to its ACCESS.
   a_idle_after_withdrawal :
   assert property (@(posedge clk) disable iff (!seen_reset_reg)
-      (!s_req && !(apb_setup && !m_apb_psel[4])) |=> state_reg == 2'd0)
+      (!s_req && !(apb_setup && !m_apb_psel[4])) |=> state_reg == BR_IDLE)
   else $error("bridge: not idle after a withdrawal");
 
   a_subword_never_sent :
@@ -172,13 +202,29 @@ module kss_apb_bridge_sva #(
   a_grant_at_completion :
   assert property (@(posedge clk) disable iff (!seen_reset_reg)
       s_grant |-> (apb_access && sel_pready && transfer_kept_reg) ||
-                  ((m_apb_psel == 5'b00000) && (state_reg == 2'd3) && (err_valid || !s_req)))
+                  ((m_apb_psel == 5'b00000) && (state_reg == BR_ERROR) && (err_valid || !s_req)))
   else $error("bridge: grant without a completion");
 
   a_error_is_completion :
   assert property (@(posedge clk) disable iff (!seen_reset_reg)
       err_valid |-> s_grant && s_req && (!apb_access || sel_pslverr))
   else $error("bridge: bus error event without its completion");
+
+  // The phase the flag's check reads is the one on the bus whenever PSEL is high.
+  a_phase_on_bus :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg)
+      (m_apb_psel != 5'b00000) |-> (state_reg == (m_apb_penable ? BR_ACCESS : BR_SETUP)))
+  else $error("bridge: PSEL high in state %0d with PENABLE %b", state_reg, m_apb_penable);
+
+  // The flag, high in SETUP and ACCESS of a CTRL.INIT write (also in a SETUP whose PSEL the
+  // abort keeps low, and after a hold break has moved the request away) and low otherwise.
+  a_init_transfer_raised :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg) exp_init_transfer |-> init_transfer)
+  else $error("bridge: init_transfer low in the SETUP or ACCESS of a CTRL.INIT write");
+
+  a_init_transfer_only_init_write :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg) init_transfer |-> exp_init_transfer)
+  else $error("bridge: init_transfer high in state %0d, no CTRL.INIT write", state_reg);
 
   a_rdata_only_in_data_phase :
   assert property (@(posedge clk) disable iff (!seen_reset_reg)
@@ -197,6 +243,9 @@ module kss_apb_bridge_sva #(
   c_read_access_in_abort :
   cover property (@(posedge clk) disable iff (!seen_reset_reg)
       last_setup_reg && !last_psel_reg[4] && apb_access && !m_apb_pwrite && port_abort);
+
+  c_init_transfer_after_move :
+  cover property (@(posedge clk) disable iff (!seen_reset_reg) init_transfer && !s_req);
 
   c_new_request_after_move :
   cover property (@(posedge clk) disable iff (!seen_reset_reg)
@@ -220,6 +269,7 @@ bind kss_apb_bridge kss_apb_bridge_sva #(
     .s_core_req(s_core_req),
     .s_addr(s_addr),
     .s_we(s_we),
+    .s_wdata(s_wdata),
     .s_grant(s_grant),
     .s_rdata(s_rdata),
     .m_apb_psel(m_apb_psel),
@@ -230,5 +280,6 @@ bind kss_apb_bridge kss_apb_bridge_sva #(
     .m_apb_pready(m_apb_pready),
     .m_apb_pslverr(m_apb_pslverr),
     .err_valid(err_valid),
+    .init_transfer(init_transfer),
     .state_reg(state_reg)
 );

@@ -1,7 +1,7 @@
 // Bound checker for kss_reset, from the specification's "Core reset": the core's reset flop
 // raised only at an access boundary of the core port, and the masters' hold (the core's
 // request gated while it is held or the init runs, the loader's request and grant gated
-// while the init runs).
+// while the init runs or a write of kite_scrub CTRL.INIT is in flight).
 module kss_reset_sva (
     input wire clk,
     input wire rst,
@@ -10,6 +10,13 @@ module kss_reset_sva (
     input wire s_core_req,
     input wire m_core_req,
     input wire m_core_grant,
+    input wire [29:0] s_core_addr,
+    input wire [3:0] s_core_we,
+    // Only the INIT bit of the write data names the write that starts the init.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [31:0] s_core_wdata,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire init_transfer,
     input wire s_dbg_req,
     input wire s_dbg_grant,
     input wire m_dbg_req,
@@ -22,6 +29,22 @@ module kss_reset_sva (
   logic seen_reset_reg = 1'b0;
   /* verilator lint_on PROCASSINIT */
   always_ff @(posedge clk) if (rst) seen_reset_reg <= 1'b1;
+
+  // The write that starts kite_scrub's init, written again from the specification's register
+  // map: CTRL at byte 0x2001_0008, bit INIT.
+  localparam logic [29:0] SCRUB_CTRL_WORD = 30'h0800_4002;
+  localparam integer SCRUB_CTRL_INIT_BIT = 8;
+
+  // A CTRL.INIT write in flight, from the specification's two terms: the core's request at
+  // the guard (its own expression of the core's gate, not the unit's output) with the
+  // CTRL.INIT address, full-word enables and the INIT bit, or the bridge's flag.
+  logic core_at_guard;
+  logic core_init_term;
+  logic init_write;
+  assign core_at_guard = s_core_req && !core_rst && init_done;
+  assign core_init_term = core_at_guard && (s_core_addr == SCRUB_CTRL_WORD) &&
+      (s_core_we == 4'b1111) && s_core_wdata[SCRUB_CTRL_INIT_BIT];
+  assign init_write = core_init_term || init_transfer;
 
   // A reset is due while the loader requests it or the init runs; the core is paused at the
   // guard when its request as the guard receives it is not granted.
@@ -107,10 +130,22 @@ module kss_reset_sva (
       !init_done |-> !m_dbg_req && !s_dbg_grant)
   else $error("reset: bring-up request or loader grant during the init");
 
-  a_dbg_passed_after_init :
+  // Each term alone: every cycle in which the core presents the write at the guard, and the
+  // bridge's SETUP and ACCESS (also after a hold break has moved the core's request away).
+  a_no_dbg_during_core_init_write :
   assert property (@(posedge clk) disable iff (!seen_reset_reg)
-      init_done |-> (m_dbg_req == s_dbg_req) && (s_dbg_grant == m_dbg_grant))
-  else $error("reset: bring-up request or grant altered with init_done high");
+      core_init_term |-> !m_dbg_req && !s_dbg_grant)
+  else $error("reset: bring-up request or loader grant with the core's CTRL.INIT request");
+
+  a_no_dbg_during_init_transfer :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg)
+      init_transfer |-> !m_dbg_req && !s_dbg_grant)
+  else $error("reset: bring-up request or loader grant with the bridge's init_transfer");
+
+  a_dbg_passed_outside_hold :
+  assert property (@(posedge clk) disable iff (!seen_reset_reg)
+      (init_done && !init_write) |-> (m_dbg_req == s_dbg_req) && (s_dbg_grant == m_dbg_grant))
+  else $error("reset: bring-up request or grant altered with init_done high, no CTRL.INIT write");
 
   c_reset_due_while_paused :
   cover property (@(posedge clk) disable iff (!seen_reset_reg)
@@ -126,6 +161,14 @@ module kss_reset_sva (
   c_loader_request_during_init :
   cover property (@(posedge clk) disable iff (!seen_reset_reg) !rst && !init_done && s_dbg_req);
 
+  c_loader_held_by_core_init_write :
+  cover property (@(posedge clk) disable iff (!seen_reset_reg) !rst && core_init_term && s_dbg_req);
+
+  // The hold break's case: the bridge's flag alone holds the loader.
+  c_loader_held_by_init_transfer_alone :
+  cover property (@(posedge clk) disable iff (!seen_reset_reg)
+      !rst && init_done && init_transfer && !core_init_term && s_dbg_req);
+
   c_loader_accepted_after_init :
   cover property (@(posedge clk) disable iff (!seen_reset_reg)
       last_dbg_waiting_reg && init_done && s_dbg_req && s_dbg_grant);
@@ -140,6 +183,10 @@ bind kss_reset kss_reset_sva u_kss_reset_sva (
     .s_core_req(s_core_req),
     .m_core_req(m_core_req),
     .m_core_grant(m_core_grant),
+    .s_core_addr(s_core_addr),
+    .s_core_we(s_core_we),
+    .s_core_wdata(s_core_wdata),
+    .init_transfer(init_transfer),
     .s_dbg_req(s_dbg_req),
     .s_dbg_grant(s_dbg_grant),
     .m_dbg_req(m_dbg_req),
