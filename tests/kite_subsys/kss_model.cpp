@@ -94,11 +94,23 @@ void Model::compute(const Inputs& in, Internal& x) const {
     out.irq_mask = irq_mask_;
     out.bridge = bridge_;
 
-    // Section "Core reset": the masters' hold in front of the guard, from flops only
-    // (core_rst and kite_scrub's init_done, which depends on no input of this cycle).
+    // Section "Core reset": the masters' hold in front of the guard, from core_rst, kite_scrub's
+    // init_done (which depends on no input of this cycle), the bridge's captured transfer and
+    // the core's request as the core drives it.
     const bool init_done = scrub_.eval(ks::Inputs()).init_done;
     out.core_req_held = in.core_req && !core_rst_ && init_done;
-    out.dbg_req_held = in.dbg.req && init_done;
+    // The loader is held for the CTRL.INIT write too, so the guard accepts no bring-up access
+    // that would wait behind the write and then be paused by the init. The core's term is the
+    // request as the core presents it (before the guard's checks); the bridge's term is its
+    // captured transfer in SETUP or ACCESS, also when the abort keeps PSEL low or a hold
+    // break has moved the core's request away.
+    const bool core_init_write = out.core_req_held && in.core_addr == kScrubCtrlWord && in.core_we == 0xF &&
+                                 ((in.core_wdata >> kScrubCtrlInitBit) & 1u) != 0;
+    const bool init_transfer = (bridge_ == BridgeState::kSetup || bridge_ == BridgeState::kAccess) &&
+                               br_slot_ == kSlotScrub && br_write_ && br_paddr_ == kScrubCtrlOffset &&
+                               ((br_wdata_ >> kScrubCtrlInitBit) & 1u) != 0;
+    out.init_write = core_init_write || init_transfer;
+    out.dbg_req_held = in.dbg.req && init_done && !out.init_write;
     out.core_rst_due = in.core_rst_req || !init_done;
 
     // The guard's memory port does not depend on its grant (first pass).
@@ -310,7 +322,7 @@ void Model::compute(const Inputs& in, Internal& x) const {
     out.core_paused_at_guard = out.core_req_held && !gout.core_grant;
     out.core_rdata = gout.core_rdata;
     out.guard_dbg_grant = gout.dbg_grant;
-    out.dbg_grant = gout.dbg_grant && init_done;
+    out.dbg_grant = gout.dbg_grant && init_done && !out.init_write;
     out.dbg_rvalid = gout.dbg_rvalid;
     out.dbg_rdata = gout.dbg_rdata;
     out.dbg_rresp = gout.dbg_rresp;

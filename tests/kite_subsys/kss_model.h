@@ -36,6 +36,11 @@ constexpr uint32_t kIdValue = 0x4B590001u;
 constexpr int kIrqFault = 0, kIrqScrubUe = 1, kIrqScrubCe = 2, kIrqScrubPass = 3, kIrqAlarm = 4,
               kIrqBusError = 5, kIrqExtLsb = 8;
 constexpr uint32_t kKindPslverr = 0, kKindUnmapped = 1, kKindSubword = 2;
+// The write that starts kite_scrub's init: CTRL (slot 0, offset 0x008) with bit INIT set
+// (section "Core reset", "A CTRL.INIT write in flight").
+constexpr uint32_t kScrubCtrlOffset = 0x008;
+constexpr uint32_t kScrubCtrlWord = (kApbBaseByte + kScrubCtrlOffset) >> 2;
+constexpr int kScrubCtrlInitBit = 8;
 
 enum class Target { kNone, kRam, kBridge, kSys };
 enum class BridgeState { kIdle, kSetup, kAccess, kError };
@@ -95,15 +100,17 @@ struct Outputs {
     bool init_done = false;
     // Inside: the masters' hold of section "Core reset": the core's request as the guard
     // receives it, the guard's own pause (that request un-granted, the boundary the core's
-    // reset waits for), a reset due, and the loader's request as the guard receives it.
+    // reset waits for), a reset due, a CTRL.INIT write in flight (the core's request or the
+    // bridge's transfer), and the loader's request as the guard receives it.
     bool core_req_held = false;
     bool core_paused_at_guard = false;
     bool core_rst_due = false;
+    bool init_write = false;
     bool dbg_req_held = false;
     bool guard_dbg_grant = false;   // the guard's own bring-up grant
     // Inside: the bring-up port's answer to the loader's model (dbg_grant the grant the
-    // loader sees, held low during the init), the guard's memory port, the decode's target
-    // and the bridge's state.
+    // loader sees, held low during the init and the CTRL.INIT write), the guard's memory
+    // port, the decode's target and the bridge's state.
     bool dbg_grant = false;
     bool dbg_rvalid = false;
     uint32_t dbg_rdata = 0;

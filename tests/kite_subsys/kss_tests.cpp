@@ -1280,9 +1280,10 @@ bool expect_cycle(Bench& bench, const char* what, int64_t got, int64_t want) {
     return bench.fail(text);
 }
 
-// Directed cores, out of the reset init and released, with the shadow caught up.
-bool start_directed(Bench& bench) {
-    bench.set_cores([] { return new tb::DirectedCore(); });
+// Directed cores (or the drivers make builds), out of the reset init and released, with the
+// shadow caught up.
+bool start_directed(Bench& bench, std::function<tb::CoreDriver*()> make = [] { return new tb::DirectedCore(); }) {
+    bench.set_cores(make);
     if (!start_and_init(bench)) return false;
     if (!bench.run_until(100, [&] { return !bench.seen.core_rst; }, "the core's release after the reset init")) return false;
     return bench.run(bench.params.delay + 2);
@@ -1852,6 +1853,247 @@ bool loader_during_init() {
     return true;
 }
 
+// ---- the loader's access during the core's CTRL.INIT write (section "Core reset", a
+// CTRL.INIT write in flight; section "APB bridge", init_transfer) ----
+
+constexpr uint32_t kInitLoaderData = 0xCAFEF00Du;
+constexpr uint32_t kInitMovedData = 0x0B0B0040u;
+constexpr uint32_t kInitMovedWord = 0x40;
+constexpr uint32_t kFaultStatusTimeout = 1u << tb::kFaultTimeout;
+constexpr uint32_t kFaultStatusProtocol = 1u << tb::kFaultProtocol;
+
+// A directed core whose hold break moves the head access to another request: with kAddress
+// it takes the new address and the new enables (DirectedCore changes one field only), so a
+// paused write can become a read elsewhere.
+class MovingCore : public tb::DirectedCore {
+public:
+    tb::CoreRequest request() override {
+        tb::CoreRequest req = tb::DirectedCore::request();
+        if (queue.empty()) return req;
+        const tb::DirectedAccess& head = queue.front();
+        if (head.how == tb::HoldBreak::kAddress && head.break_after >= 0 &&
+            paused_cycles > uint64_t(head.break_after)) {
+            req.we = head.new_we;
+        }
+        return req;
+    }
+};
+
+// RAM word 600, folded into a RAM that has no word 600 (the small build).
+uint32_t init_loader_word(const Bench& bench) { return 600u & (bench.ram.words() - 1); }
+
+// Out of the reset init with moving directed cores, the core idle, then the host's ACCESS
+// write of the loader's word, started in a cycle that is a multiple of four (TCK runs on a
+// grid of four clk cycles). Every bench of these tests takes exactly these steps, so the
+// loader's request rises the same number of cycles after the launch in each.
+bool launch_init_loader_write(Bench& bench, Loader& loader, int64_t* launch) {
+    if (!start_directed(bench, [] { return new MovingCore(); })) return false;
+    if (!bench.run(1)) return false;
+    while (bench.cycle % 4 != 0) {
+        if (!bench.step()) return false;
+    }
+    *launch = int64_t(bench.cycle);
+    loader.access(jtag::kOpWrite, init_loader_word(bench), kInitLoaderData);
+    return true;
+}
+
+// Cycles from the launch to the first cycle of the loader's request at the bring-up port (the
+// request as the loader's model drives it), on a bench whose core stays idle.
+bool init_loader_offset(const std::string& name, uint64_t seed, int64_t* offset) {
+    Bench bench(name + " (calibration)", seed);
+    Loader loader{bench.host};
+    int64_t launch = 0;
+    if (init_loader_word(bench) != 600) {
+        std::printf("  RAM word 600 is outside this build's %u-word RAM: the loader writes word %u\n", bench.ram.words(),
+                    init_loader_word(bench));
+    }
+    if (!launch_init_loader_write(bench, loader, &launch)) return false;
+    if (!bench.run_until(4000, [&] { return bench.seen.dbg_req; }, "the loader's request")) return false;
+    *offset = int64_t(bench.cycle) - 1 - launch;
+    return true;
+}
+
+// One run: the core's CTRL.INIT write (byte 0x2001_0008, enables 1111, data 0x10F) first
+// presented in cycle 0, with the loader's request rising in its cycle k and the bring-up slot
+// empty. With moved, the core's paused write moves in cycle 1 (the bridge's SETUP) to a read
+// of RAM word 0x40 (a hold break, PROTOCOL), which the zero-wait RAM grants in that cycle.
+// Expected by the specification: the write is performed by its ACCESS in cycle 2 and the init
+// starts at the edge ending it; the loader's request is held through the write and the init,
+// accepted in the first cycle D with init_done high and performed in D+1, response OKAY; the
+// word survives the init. Every failed check is listed in failed.
+bool init_write_run(const std::string& name, uint64_t seed, int64_t offset, int k, bool moved,
+                    std::vector<std::string>* failed) {
+    Bench bench(name, seed);
+    Loader loader{bench.host};
+    const uint32_t word = init_loader_word(bench);
+    const int64_t words = bench.ram.words();
+    int64_t launch = 0;
+    if (!launch_init_loader_write(bench, loader, &launch)) return false;
+    // After the reset init, which erases the RAM.
+    bench.load_word(kInitMovedWord, kInitMovedData);
+    const int64_t start = launch + offset - k;
+    if (start <= int64_t(bench.cycle)) return bench.fail("the core's write cannot start before the loader's request");
+    const uint32_t ctrl_word = slot_byte(kSlotScrub, ks::kRegCtrl) >> 2;
+    int64_t first_core = -1, ctrl_first = -1, core_grant = -1, dbg_rise = -1, dbg_fall = -1;
+    int64_t init_fall = -1, init_rise = -1, performed = -1, answered = -1;
+    uint32_t moved_rdata = 0;
+    bool data_phase = false, prev_dbg = false;
+    bench.after_edge = [&] {
+        const int64_t now = int64_t(bench.cycle) - 1;
+        const tb::CoreRequest& req = bench.core_req;
+        if (data_phase && moved) moved_rdata = bench.seen.core_rdata;
+        data_phase = false;
+        if (first_core < 0 && req.valid) first_core = now;
+        if (ctrl_first < 0 && req.valid && req.addr == ctrl_word && req.we == 0xF) ctrl_first = now;
+        if (core_grant < 0 && first_core >= 0 && req.valid && bench.seen.core_grant) {
+            core_grant = now;
+            data_phase = true;
+        }
+        if (dbg_rise < 0 && bench.seen.dbg_req && !prev_dbg) dbg_rise = now;
+        if (dbg_rise >= 0 && dbg_fall < 0 && !bench.seen.dbg_req) dbg_fall = now;
+        prev_dbg = bench.seen.dbg_req;
+        if (first_core >= 0 && init_fall < 0 && !bench.seen.init_done) init_fall = now;
+        if (init_fall >= 0 && init_rise < 0 && bench.seen.init_done) init_rise = now;
+        // The loader's write at the RAM port outside the init (the init writes every word).
+        if (first_core >= 0 && performed < 0 && bench.seen.init_done && bench.seen.ram_req && bench.seen.ram_grant &&
+            bench.seen.ram_addr == word && bench.seen.ram_we == 0xF) {
+            performed = now;
+        }
+        // For the printout only: the cycle of the guard's bring-up response, as the model has it.
+        if (first_core >= 0 && answered < 0 && bench.want.dbg_rvalid) answered = now;
+    };
+    while (int64_t(bench.cycle) < start) {
+        if (!bench.step()) return false;
+    }
+    tb::DirectedAccess ctrl = plain_access(slot_byte(kSlotScrub, ks::kRegCtrl), 0xF, 0xFu | ks::kCtrlInitBit);
+    if (moved) {
+        ctrl.break_after = 0;
+        ctrl.how = tb::HoldBreak::kAddress;
+        ctrl.new_addr = kInitMovedWord;
+        ctrl.new_we = 0;
+    }
+    if (!queue_access(bench, ctrl)) return false;
+    if (!bench.run_until(4 * words + 400, [&] { return init_rise >= 0; }, "init_done after the CTRL.INIT write")) return false;
+    if (!bench.run(40)) return false;
+    bench.after_edge = nullptr;
+    // The alignment this run was made for: the core idle before cycle 0, the loader's request
+    // rising in cycle k.
+    if (first_core != start || ctrl_first != start) {
+        return expect_cycle(bench, "the core's first request (the CTRL.INIT write)", first_core, start);
+    }
+    if (dbg_rise != start + k) {
+        return expect_cycle(bench, ("the loader's request (aligned to cycle " + std::to_string(k) + ")").c_str(), dbg_rise,
+                            start + k);
+    }
+    auto check = [&](bool met, const std::string& what) {
+        if (met) return;
+        std::printf("  check failed (%s): %s\n", name.c_str(), what.c_str());
+        failed->push_back(what);
+    };
+    auto at = [&](int64_t cycle) { return cycle < 0 ? std::string("none") : "cycle " + std::to_string(cycle - start); };
+    auto hex = [](uint32_t value) {
+        char text[16];
+        std::snprintf(text, sizeof text, "0x%08x", value);
+        return std::string(text);
+    };
+    const int64_t done = init_rise;   // D
+    if (moved) {
+        check(core_grant == start + 1, "the moved read granted in " + at(core_grant) + ", expected cycle 1");
+        check(moved_rdata == kInitMovedData, "the moved read's data " + hex(moved_rdata) + ", expected RAM word 0x40's " +
+                                                 hex(kInitMovedData));
+    } else {
+        check(core_grant == start + 2, "the CTRL.INIT write granted in " + at(core_grant) + ", expected cycle 2");
+    }
+    check(init_fall == start + 3, "init_done fell in " + at(init_fall) + ", expected cycle 3 (the write's ACCESS in 2)");
+    check(init_rise == init_fall + words,
+          "init_done rose in " + at(init_rise) + ", expected cycle " + std::to_string(3 + words));
+    check(dbg_fall == done + 1, "the loader's request taken in " + at(dbg_fall - 1) + ", expected cycle D = " +
+                                    std::to_string(done - start) + " (held through the write and the init)");
+    check(performed == done + 1, "the loader's write performed at the RAM port in " + at(performed) +
+                                     ", expected cycle D+1 = " + std::to_string(done + 1 - start));
+    // The host's answers: the write's, the read-back's, the guard's per-code fault status and
+    // its abort count (the capture of each ACCESS scan is the answer to the one before).
+    const int answer_scan = loader.access(jtag::kOpRead, word, 0);
+    const int back_scan = loader.access(jtag::kOpRead, kGuardRegWindow | tb::kRegFaultStatus, 0);
+    const int status_scan = loader.access(jtag::kOpRead, kGuardRegWindow | (tb::kRegCounter + 3), 0);
+    const int aborts_scan = loader.poll();
+    if (!bench.run_host()) return false;
+    const jtag::Captured answer = jtag::decode_access(bench.host.result(answer_scan));
+    const jtag::Captured back = jtag::decode_access(bench.host.result(back_scan));
+    const jtag::Captured status = jtag::decode_access(bench.host.result(status_scan));
+    const jtag::Captured aborts = jtag::decode_access(bench.host.result(aborts_scan));
+    check(answer.state == jtag::kAccDone && answer.resp == jtag::kRespOkay && answer.addr == word && answer.data == 0,
+          "the loader's write answered state " + std::to_string(answer.state) + " resp " + std::to_string(answer.resp) +
+              " addr " + std::to_string(answer.addr) + " data " + hex(answer.data) + ", expected DONE OKAY word " +
+              std::to_string(word) + " data 0");
+    check(bench.ram_data(word << 2) == kInitLoaderData, "RAM word " + std::to_string(word) + " after the init " +
+                                                            hex(bench.ram_data(word << 2)) + ", expected " +
+                                                            hex(kInitLoaderData));
+    check(back.state == jtag::kAccDone && back.resp == jtag::kRespOkay && back.data == kInitLoaderData,
+          "read-back through the loader: resp " + std::to_string(back.resp) + " data " + hex(back.data) + ", expected OKAY " +
+              hex(kInitLoaderData));
+    check(status.state == jtag::kAccDone && status.resp == jtag::kRespOkay && aborts.state == jtag::kAccDone &&
+              aborts.resp == jtag::kRespOkay,
+          "guard register reads through the loader not answered OKAY");
+    check((status.data & kFaultStatusTimeout) == 0, "guard FAULT_STATUS " + hex(status.data) + ": TIMEOUT recorded");
+    check(aborts.data == 0, "guard CNT_ABORT " + std::to_string(aborts.data) + ", expected 0");
+    // The core, released after the init, reads IRQ_STATUS.
+    uint32_t irq = 0;
+    if (!read_reg(bench, kPlasmaStatusByte, &irq)) return false;
+    if (moved) {
+        // The hold break is the core's own fault: PROTOCOL, the first and only fault code, which
+        // freezes the trace.
+        check(bench.seen.fault && bench.seen.fault_code == tb::kFaultProtocol && bench.seen.trace_frozen,
+              "guard fault " + std::to_string(bench.seen.fault) + " code " + std::to_string(bench.seen.fault_code) +
+                  ", trace frozen " + std::to_string(bench.seen.trace_frozen) + ", expected PROTOCOL from the hold break");
+        check(status.data == (1u | kFaultStatusProtocol),
+              "guard FAULT_STATUS " + hex(status.data) + ", expected " + hex(1u | kFaultStatusProtocol) + " (PROTOCOL only)");
+        check(((irq >> kIrqFault) & 1u) == 1, "IRQ_STATUS bit 0 low with the guard's fault set");
+    } else {
+        check(!bench.seen.fault && !bench.seen.trace_frozen,
+              "guard fault " + std::to_string(bench.seen.fault) + " code " + std::to_string(bench.seen.fault_code) +
+                  ", trace frozen " + std::to_string(bench.seen.trace_frozen) + ", expected no fault");
+        check(status.data == 0, "guard FAULT_STATUS " + hex(status.data) + ", expected 0");
+        check(((irq >> kIrqFault) & 1u) == 0, "IRQ_STATUS bit 0 (guard fault) high");
+    }
+    std::printf("  %s: word %u; host launch in cycle %lld, cycle 0 is bench cycle %lld; loader request high from "
+                "cycle %lld to %s, init_done low from cycle %lld to %lld, core grant in %s, loader write at the RAM "
+                "port in %s, response in %s (resp %u); %zu checks failed\n",
+                name.c_str(), word, (long long)(launch - start), (long long)start, (long long)(dbg_rise - start),
+                at(dbg_fall < 0 ? -1 : dbg_fall - 1).c_str(), (long long)(init_fall - start),
+                (long long)(init_rise - 1 - start), at(core_grant).c_str(), at(performed).c_str(), at(answered).c_str(),
+                answer.resp, failed->size());
+    return !bench.failed();
+}
+
+// Both tests: a calibration run, then one run per cycle k of the loader's request.
+bool init_write_cases(const char* test, uint64_t seed, bool moved, const std::vector<int>& cycles) {
+    int64_t offset = 0;
+    if (!init_loader_offset(test, seed, &offset)) return false;
+    std::printf("  the loader's request rises %lld cycles after the launch\n", (long long)offset);
+    uint64_t ok = 0;
+    std::string first_failure;
+    for (int k : cycles) {
+        const std::string name = std::string(test) + " (loader's request in cycle " + std::to_string(k) + ")";
+        std::vector<std::string> failed;
+        if (!init_write_run(name, seed, offset, k, moved, &failed)) return false;
+        if (failed.empty()) {
+            ++ok;
+        } else if (first_failure.empty()) {
+            first_failure = name + ": FAIL: " + failed.front();
+        }
+    }
+    char what[160];
+    std::snprintf(what, sizeof what, "loader's request in cycle %s of a CTRL.INIT write%s: held, OKAY, word kept",
+                  moved ? "1, 2" : "0, 1, 2", moved ? " moved after SETUP" : "");
+    figure(what, double(ok), std::to_string(cycles.size()).c_str(), ok == cycles.size());
+    if (!first_failure.empty()) std::printf("%s\n", first_failure.c_str());
+    return ok == cycles.size();
+}
+
+bool loader_init_write() { return init_write_cases("loader_init_write", 36, false, {0, 1, 2}); }
+bool loader_init_write_moved() { return init_write_cases("loader_init_write_moved", 38, true, {1, 2}); }
+
 // Core pause cycles of one APB access (the specification's targets): a zero-wait access 2,
 // an error completion 1, PSLVERR after W wait states 2 + W.
 bool apb_pause_figures() {
@@ -1903,6 +2145,8 @@ const TestCase kTests[] = {
     {"reset_core_requesting", reset_core_requesting},
     {"loader_during_init", loader_during_init},
     {"apb_pause_figures", apb_pause_figures},
+    {"loader_init_write", loader_init_write},
+    {"loader_init_write_moved", loader_init_write_moved},
 };
 
 }  // namespace

@@ -34,14 +34,15 @@ KSS_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+5
 # Builds of the verification plan: the defaults; DELAY 0 with one external line; a small RAM
 # with TIMEOUT 17 and eight external lines (the harness gets the same values). The GCD
 # routine needs the default 8 KB, and the loader's access during the init needs RAM word 500
-# and an init longer than its scan, so the small build runs the tests listed for it.
+# and an init longer than its scan, so the small build runs the tests listed for it (the
+# loader's write during the core's CTRL.INIT write takes word 600 folded into its RAM).
 KSS_BUILDS := default delay0 small
 KSS_PARAMS_default :=
 KSS_PARAMS_delay0 := DELAY=0 EXT_IRQ_W=1
 KSS_PARAMS_small := RAM_BYTES_LOG2=10 TIMEOUT=17 EXT_IRQ_W=8
 KSS_TESTS_small := apb_errors sys_stuck apb_stuck directed_cases random_mixed reset_from_random \
 	reset_init_paused_ram reset_init_paused_apb loader_reset_paused hold_break_after_setup \
-	hold_break_new_request reset_core_requesting apb_pause_figures
+	hold_break_new_request reset_core_requesting apb_pause_figures loader_init_write loader_init_write_moved
 KSS_BIN = $(BUILD)/kite_subsys/$(1)/Vkite_subsys
 KSS_BINS := $(foreach build,$(KSS_BUILDS),$(call KSS_BIN,$(build)))
 # Tests that fail because the design disagrees with the specification; each is run and
