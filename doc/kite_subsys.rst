@@ -392,9 +392,15 @@ Rules:
   ACCESS (a register read changes nothing) and its result is discarded, but a
   write's ACCESS is not sent, so the block's completer sees a SETUP without
   its ACCESS and the aborted write reaches no register. Software keeps the
-  limit at 3 or more. At 3 or more an abort never meets a write's ACCESS: a
-  write's ACCESS is its cycle 2, and a request that a hold break moved into
-  the window, the one kind that inherits an older watchdog count, is a read.
+  limit at 3 or more. At 3 or more an abort meets a write's ACCESS only after
+  bad core input: a write's ACCESS is its cycle 2, and a request that a hold
+  break moved into the window, the one kind that inherits an older watchdog
+  count, is a read; but the core's next request after a hold break that left
+  the window in SETUP waits one more cycle (the old transfer's ACCESS, not
+  the new request's), so at limit 3 a write presented there is aborted in its
+  ACCESS, which is not sent: the write is lost with a TIMEOUT fault. At limit
+  4 or more that write is granted in its ACCESS (longer chains of hold
+  breaks are not analysed here).
 * Sub-word writes. APB3 has no write strobes, so a write with enables other
   than ``1111`` (a byte or halfword store that the guard passed as legal) is
   not sent: it completes as a bus error of kind SUBWORD, the write is ignored
@@ -644,17 +650,25 @@ only after the init had taken it, be paused for the whole init and be aborted
 by the guard at its limit. Holding the request and the grant in every cycle
 of the write (cycle 0, the core's request; SETUP and ACCESS, both terms) keeps
 the slot empty up to the edge at which the init starts, and from there
-``init_done`` holds them. An access already in the slot in the write's first
-cycle goes to the port before the write: either it holds the port already, or
-it is pending and wins over the core's request, since the bring-up did not win
-the cycle before (the guard grants the loader only from an empty slot with no
-data phase, and a pending bring-up access takes the first free port cycle).
+``init_done`` holds them. *Cycle 0* is the first cycle in which the core
+presents the write at the guard, whether or not the bridge can capture it
+then (it may wait behind a bring-up access or behind the ACCESS of a transfer
+that a hold break left); the core's term holds the loader in every cycle in
+which the core presents it. An access already in the slot in cycle 0 goes to
+the port before the write: either it holds the port already, or it is pending
+and wins over the core's request, since the bring-up did not own the cycle
+before (the guard fills its slot only when it is empty, and a bring-up access
+that owns an un-granted cycle keeps the port locked), or the port is locked
+to the core, which happens only when a hold break changed a paused request
+into the write, and then the guard forwards it as a read (a PROTOCOL fault)
+and no init follows.
 The bridge's term covers a core that breaks its hold rule in the write's
 SETUP (the write is still performed by its ACCESS). The core's term
 is decided from the request as the core presents it, before the guard's
 checks: a CTRL.INIT write that the guard turns into a read (a PROTOCOL fault)
-holds the loader for its cycles and starts no init; the cost is that
-cycle's acceptance, nothing else. The term lies on no feed-through path: the
+holds the loader in every cycle in which the core presents it and starts no
+init; the cost is the loader's acceptance in those cycles (at least three
+with a zero-wait completer), nothing else. The term lies on no feed-through path: the
 core's address, enables and data reach only the guard's bring-up slot and the
 loader's grant (``clk``-domain flops of kite_jtag, which drives its request
 from flops, so no loop forms).
@@ -686,7 +700,12 @@ cycle, response OKAY.
   write, waits: the guard does not see the request, the loader sees no grant,
   and the access is accepted in the first cycle with ``init_done`` high and
   no CTRL.INIT write in flight, and then performed. The init therefore never
-  pauses a loader access that the guard has accepted.
+  pauses a loader access that the guard has accepted. Software that starts an
+  init while a host is loading RAM still races the host in two ways: the init
+  erases what the host has written, and a STREAM or ACCESS Update that the
+  host scans during the write and the init finds the held access still in
+  flight, an overrun (*kite-jtag JTAG loader: specification*, section "Request
+  holder and events"), which refuses later accesses until the host clears it.
 * The loader's request survives the reset it causes: ``core_rst`` resets only
   the core (and through the lockstep bundle its shadow); the guard, the
   scrubber, the loader and the monitors keep running, so a loader writes RAM
@@ -882,8 +901,9 @@ Bound checkers
 ==============
 
 In ``rtl/kite_subsys/sva/`` (file list ``kite_subsys_sva.f``), bound into the
-units, each assertion also active from random initial state after the first
-reset edge:
+units (the init's rule on the guard's bring-up port, which needs signals of
+several units, into the top), each assertion also active from random initial
+state after the first reset edge:
 
 * decode: at most one target request per cycle and exactly one with
   ``m_mem_req``, the one its window names; ``m_mem_grant`` only from the

@@ -244,7 +244,9 @@ status), `kss_reset` (the core's reset: system reset, the loader's
 `core_rst_req`, or the scrubber's init still running, raised only at an access
 boundary so that a paused access ends first; and the masters' hold: the core's
 request reaches the guard only while the core runs and the init is done, the
-loader's request and grant only once the init is done) and `kss_mon_pipe` (the
+loader's request and grant only once the init is done and while no write of
+kite_scrub CTRL.INIT is in flight, so that the init never pauses a loader
+access the guard has accepted) and `kss_mon_pipe` (the
 register stage in front of kite_irqmon). The lockstep error leaves as the two-rail pair.
 
 Address map (byte addresses):
@@ -285,6 +287,7 @@ the default build (each fails the run when missed):
 | a zero-wait APB access | 2 core pause cycles |
 | a software init (kite_scrub CTRL.INIT) with the core's next access (RAM or APB) waiting, the core dropping or keeping its request in reset; the loader's core-reset request while the core's system-port or APB read is paused (13 due points swept); a held core requesting through the reset init | no fault, trace armed; `core_rst` rising in the cycle after the paused access's grant; no guard abort during the init; no SETUP without its ACCESS |
 | a loader read and write presented during the reset init | each waits for the init, then performed: response OKAY, no fault |
+| a loader write whose request reaches the guard in cycle 0, 1 or 2 of the core's write of kite_scrub CTRL.INIT, and in the SETUP or ACCESS of such a write that a core hold break moved (`loader_init_write`, `loader_init_write_moved`) | held through the write and the init, accepted in the first cycle with `init_done` high (cycle 2,051), performed, response OKAY, the word written; no abort, no TIMEOUT fault |
 | a core hold break after a block's SETUP (the moved request granted elsewhere, then an idle port or another request), and the core's next APB request after it | PROTOCOL flagged; the ACCESS follows its SETUP; the next request captured anew and performed (IRQ_MASK written and read back, ID read) |
 | RAM accesses through the subsystem against the guard above kite_scrub alone | 0 cycles added |
 | random traffic on the fixed seeds, all of the above mixed | 221,486 cycles, every output equal to the composed model |
