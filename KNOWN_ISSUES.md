@@ -71,12 +71,13 @@ Each line: what is missing, unmet or weak, and why.
 
 ## kite-subsys
 
-- The stack's core-to-RAM path is measured at floorplan only (`make synth-kite_subsys`, no wire delay and no buffering), where it fits 8 ns (6.087 ns slow on commit 5049f53; 6.936 ns on commit 088f9c2, whose mapping differed); the subsystem is not placed or routed. The guard alone grows by several nanoseconds from floorplan to routing, so after routing the stack (guard, decode, scrubber) is expected beyond 8 ns; this is not measured.
+- The stack's core-to-RAM path is measured at floorplan only (`make synth-kite_subsys`, no wire delay and no buffering), where it fits 8 ns (6.633 ns slow on commit e08f0a2; between 6.087 and 6.936 ns on earlier commits, whose mapping differed); the subsystem is not placed or routed. The guard alone grows by several nanoseconds from floorplan to routing, so after routing the stack (guard, decode, scrubber) is expected beyond 8 ns; this is not measured.
+- The subsystem's worst setup slack at floorplan is thin: +0.121 ns at the slow corner on commit e08f0a2 (`make synth-kite_subsys`), from `s_core_addr_next` to the enable of the guard's first-fault record, a 67-pin enable net left unbuffered at floorplan; it was +0.388 ns and +0.585 ns on earlier commits with other mappings of the same logic.
 - The decode is not wholly off the enable path: the enables pass through untouched, but kite_scrub chooses its owner from the qualified request, and that choice selects `m_ram_we`, so the window term and the request gate (about 0.7 ns at floorplan) sit in series on that branch.
 - At a guard run-time limit of 2 every APB access is aborted in its ACCESS cycle; for a write to slots 0..3 the bridge withholds the ACCESS so that the aborted write reaches no register, and the block's completer then sees a SETUP without its ACCESS, which its own APB checker flags. The subsystem requires TIMEOUT of at least 3, and software keeps the run-time limit at 3 or more; no system test runs at limit 2 (the bridge's unit test does).
 - At a guard limit of exactly 3 (the subsystem's smallest TIMEOUT, or the run-time limit set to 3), the core's next APB write after a hold break that left the window in SETUP waits one extra cycle behind the old transfer's ACCESS and is aborted in its own ACCESS: the write is lost with a TIMEOUT fault. Found by a bounded formal cover on a reduced subsystem (guard, decode, scrubber, reset and bridge; run outside the project's targets); it needs bad core input, and no project test runs it. At limit 4 or more that write is granted in its ACCESS; longer chains of hold breaks were not analysed.
 - After a core hold break that keeps its request in the APB window during SETUP, the changed request is completed with the transfer already in flight (the first request's read data, or the first request's write performed), as the specification's hold-break rule says; the guard flags PROTOCOL, but the changed request itself is not served as presented. A core that drops a paused write to slots 0..3 in its ACCESS cycle still has that write performed (the ACCESS follows its SETUP, the result discarded).
-- After a core hold break that moves a write of kite_scrub CTRL.INIT out of the APB window after its SETUP, the write is still performed and, if the moved request is paused, the init's start withdraws it at the guard (the specification's one exception to "the subsystem never withdraws a paused request", which the bound check `a_paused_request_kept` exempts). No test presents that input.
+- After a core hold break that moves a write of kite_scrub CTRL.INIT out of the APB window after its SETUP, the write is still performed and, if the moved request is paused, the init's start withdraws it at the guard (the specification's one exception to "the subsystem never withdraws a paused request", which the bound check `a_paused_request_kept` exempts). No test presents it with the moved request paused: `loader_init_write_moved` moves the write to a RAM read that the zero-wait RAM grants at once.
 - A core reset due while the core's access is paused waits for that access to be granted or aborted, so `core_rst` can follow the loader's request or a software init by up to the guard's limit (256 cycles at the defaults) instead of one cycle.
 - kite_irqmon watches its inputs through a one-cycle register stage (`kss_mon_pipe`): latencies are unchanged, its alarm comes one cycle later than with the block alone. Two harness mutants of that stage's reset values survived and are believed equivalent, not proved.
 - Plasma's external-memory window (byte 0x1000_0000) lies inside the guard's RAM window and is reported as ALIAS there; the core cannot clear the guard-fault interrupt source (only the bring-up port can).

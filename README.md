@@ -293,24 +293,31 @@ the default build (each fails the run when missed):
 | random traffic on the fixed seeds, all of the above mixed | 221,486 cycles, every output equal to the composed model |
 | idle after one reset cycle from random initial state | 40 of 40 |
 
-Figures of `make synth-kite_subsys` on commit 5049f53 (the stock flow through
+Figures of `make synth-kite_subsys` on commit e08f0a2 (the stock flow through
 floorplan, both corners, the guard's port budget and sign-off environment;
 passed):
 
 | check | figure |
 |---|---|
-| combinational path `s_core_*` to `m_ram_*` (guard, decode, scrubber in series), slow / fast (budget 8 ns) | 6.087 ns / 1.859 ns, ending at `m_ram_wdata` |
+| combinational path `s_core_*` to `m_ram_*` (guard, decode, scrubber in series), slow / fast (budget 8 ns) | 6.633 ns / 2.000 ns, ending at `m_ram_wdata` |
 | worst feed-through of any input to any output, slow / fast (budget 8 ns) | the same path |
-| setup worst slack at 20 ns, slow / fast | +0.585 ns / +5.891 ns |
-| synthesized cells, flops (every flop cell counted, 38 of them on the falling edge of `tck`) | 29,550, 6,462 |
+| setup worst slack at 20 ns, slow / fast | +0.121 ns / +5.750 ns |
+| synthesized cells, flops (every flop cell counted, 38 of them on the falling edge of `tck`) | 29,516, 6,462 |
 
 These are floorplan figures, with no wire delay and no buffering; the
 subsystem is not placed or routed (known issues). The core's request passes one
 gate of `kss_reset` in front of the guard (its other inputs flops), which
 synthesis merges into the guard's first request gate; the worst path starts at
-the address. An earlier run on commit 088f9c2, before the bridge's kept flop,
-gave 6.936 ns on an address-to-`m_ram_wdata` path that neither change touches:
-the floorplan figure moves by up to about 0.9 ns with the netlist's mapping.
+the address. Earlier runs gave 6.087 ns (commit 5049f53), 6.472 ns (commit
+9f334f5, the RTL before the loader's hold during a CTRL.INIT write) and
+6.936 ns (commit 088f9c2) on address-to-`m_ram_wdata` paths that none of the
+changes between them touches: the floorplan figure moves by up to about
+0.9 ns with the netlist's mapping. The worst setup path at the slow corner
+runs from `s_core_addr_next` to the enable of the guard's first-fault record,
+an enable net of 67 pins that the floorplan leaves unbuffered (+0.388 ns on
+9f334f5, +0.585 ns on 5049f53). The compare of the loader's hold during a
+CTRL.INIT write adds register paths from the core port to the guard's
+bring-up slot and to the loader; they are not the worst.
 
 ## Continuous integration and release targets
 
