@@ -4,7 +4,7 @@ Each line: what is missing, unmet or weak, and why.
 
 ## Continuous integration and release targets
 
-- CI runs `make lint`, `make test`, `make elab`, `make formal`, `make coverage` and `make formal-<block>` of the companion blocks, measured at 31 minutes under `taskset -c 0,1` on commit 9bbaf48 (README). Release targets outside CI, with the commit each last ran on in the README: each companion block's `coverage-<block>` and `mutants-<block>` and every layout (`make pnr`, `pnr-<block>`) do not fit the 60 minutes on two cores; the guard's `make mutants` is estimated to bring CI to about 50 minutes there but was not measured on two cores, and is kept outside until it is.
+- CI runs `make lint`, `make test`, `make elab`, `make formal`, `make coverage` and `make formal-<block>` of the companion blocks, measured at 33 minutes under `taskset -c 0,1` on commit 8beba11 (README). Release targets outside CI, with the commit each last ran on in the README: each companion block's `coverage-<block>` and `mutants-<block>` and every layout (`make pnr`, `pnr-<block>`) do not fit the 60 minutes on two cores; the guard's `make mutants` is estimated to bring CI to about 53 minutes there but was not measured on two cores, and is kept outside until it is.
 - Coverage of the companion blocks' tests is compiled in only for `coverage-<block>` (`COV_BLOCKS`): in `make test` their binaries are built without it, since it slows their long simulations about four times. One coverage-instrumented `test-kite_jtag` run writes about 23,000 coverage files (2.2 GB): its harness builds one model per sweep point.
 - Hold is met with thin margins at the fast corner once the port paths are timed (every input may change at the edge, every output must stay 0.1 ns after it): +0.010 ns on the guard (`make pnr`), +0.022 ns on kite_irqmon, +0.027 ns on kite_scrub, +0.032 ns on kite_lockstep, each on a port-to-flop path; the flow repairs hold to a margin of 0, from the one parasitics file used at both corners. A layout with a hold margin (`HOLD_SLACK_MARGIN`) has not been run.
 

@@ -326,10 +326,10 @@ CI (`.ci/run`, on a clean clone with an empty HOME) runs `make lint`,
 of the companion blocks in `CI_FORMAL_BLOCKS`; every check in it fails the run
 on a miss. Measured with `.ci/run` on a clean clone with an empty HOME under
 `taskset -c 0,1` (two cores to itself, every other process kept off them), on
-commit 9bbaf48: all 9 targets passed in 1,856 s (31 minutes): lint 20 s, test
-1,582 s, elab 5 s, formal 91 s, coverage 16 s (it merges the counts of `make
-test`), formal-kite_jtag 93 s, formal-kite_lockstep 8 s, formal-kite_scrub
-15 s, formal-kite_irqmon 26 s.
+commit 8beba11: all 9 targets passed in 1,999 s (33 minutes): lint 17 s, test
+1,732 s, elab 4 s, formal 89 s, coverage 19 s (it merges the counts of `make
+test`), formal-kite_jtag 87 s, formal-kite_lockstep 9 s, formal-kite_scrub
+18 s, formal-kite_irqmon 24 s.
 
 These sign-off targets are release targets outside CI, each run by hand on a
 release. A block's `mutants-<block>` rebuilds and reruns every test binary of
@@ -337,7 +337,7 @@ the block per mutant (an hour or more on two cores), `coverage-<block>`
 rebuilds the block's binaries with coverage (about four times slower runs),
 and a layout takes longer than CI itself. The guard's `make mutants` is
 estimated at about 20 minutes on two cores from its CPU time, which would
-bring the run to about 50 of its 60 minutes; it was not measured there, and
+bring the run to about 53 of its 60 minutes; it was not measured there, and
 its unmutated top-level run under coverage timed out on a loaded machine, so it
 stays outside until a two-core run shows it fits. The last run of each:
 
