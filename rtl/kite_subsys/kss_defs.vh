@@ -37,9 +37,10 @@ localparam [3:0] KSS_SLOT_LAST_NUM = 4'd4;
 localparam integer KSS_APB_PADDR_W = 12;
 
 // The write that starts kite_scrub's init: CTRL (byte 0x2001_0008, slot 0 offset 0x008)
-// with bit INIT set (kite-scrub memory scrubber: specification, "Register map").
-localparam [29:0] KSS_SCRUB_CTRL_WORD = 30'h0800_4002;
+// with bit INIT set (kite-scrub memory scrubber: specification, "Register map"); the word
+// address is built from the APB window's fields: base, slot number 0, word offset.
 localparam [11:0] KSS_SCRUB_CTRL_OFFSET = 12'h008;
+localparam [29:0] KSS_SCRUB_CTRL_WORD = {KSS_APB_BASE, 4'd0, KSS_SCRUB_CTRL_OFFSET[11:2]};
 localparam integer KSS_SCRUB_CTRL_INIT_BIT = 8;
 
 // Subsystem register byte offsets (slot 3); the Plasma words map to the same offsets.

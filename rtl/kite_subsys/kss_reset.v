@@ -41,6 +41,7 @@ module kss_reset (
   wire core_paused;
   wire core_init_req;
   wire init_write;
+  wire loader_run;
 
   // The request is an input only: the core reset this flop drives never clears it.
   assign reset_due = core_rst_req | ~init_done;
@@ -81,8 +82,9 @@ module kss_reset (
   // The guard's bring-up grant comes from its empty slot, not from the request, so it is
   // held with the request: a loader access presented during the init or the write that
   // starts it waits for the first cycle free of both.
-  assign m_dbg_req = s_dbg_req & init_done & ~init_write;
-  assign s_dbg_grant = m_dbg_grant & init_done & ~init_write;
+  assign loader_run = init_done & ~init_write;
+  assign m_dbg_req = s_dbg_req & loader_run;
+  assign s_dbg_grant = m_dbg_grant & loader_run;
 
   assign core_rst = core_rst_reg;
 

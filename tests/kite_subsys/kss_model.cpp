@@ -110,7 +110,8 @@ void Model::compute(const Inputs& in, Internal& x) const {
                                br_slot_ == kSlotScrub && br_write_ && br_paddr_ == kScrubCtrlOffset &&
                                ((br_wdata_ >> kScrubCtrlInitBit) & 1u) != 0;
     out.init_write = core_init_write || init_transfer;
-    out.dbg_req_held = in.dbg.req && init_done && !out.init_write;
+    const bool loader_run = init_done && !out.init_write;
+    out.dbg_req_held = in.dbg.req && loader_run;
     out.core_rst_due = in.core_rst_req || !init_done;
 
     // The guard's memory port does not depend on its grant (first pass).
@@ -322,7 +323,7 @@ void Model::compute(const Inputs& in, Internal& x) const {
     out.core_paused_at_guard = out.core_req_held && !gout.core_grant;
     out.core_rdata = gout.core_rdata;
     out.guard_dbg_grant = gout.dbg_grant;
-    out.dbg_grant = gout.dbg_grant && init_done && !out.init_write;
+    out.dbg_grant = gout.dbg_grant && loader_run;
     out.dbg_rvalid = gout.dbg_rvalid;
     out.dbg_rdata = gout.dbg_rdata;
     out.dbg_rresp = gout.dbg_rresp;

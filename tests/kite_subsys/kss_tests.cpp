@@ -241,6 +241,25 @@ bool expect(Bench& bench, const char* what, uint32_t got, uint32_t want) {
     return bench.fail(text);
 }
 
+// "0x" and eight hex digits, for the text of a failed check.
+std::string hex32(uint32_t value) {
+    char text[16];
+    std::snprintf(text, sizeof text, "0x%08x", value);
+    return std::string(text);
+}
+
+// Checks that all run: each failed one is printed under the run's name and kept in order, so
+// that a test reports every miss before it fails on the first.
+struct CheckList {
+    std::string name;
+    std::vector<std::string>& failed;
+    void operator()(bool met, const std::string& what) const {
+        if (met) return;
+        std::printf("  check failed (%s): %s\n", name.c_str(), what.c_str());
+        failed.push_back(what);
+    }
+};
+
 // Host answers against the log of the guard's answers (the model's), in order.
 bool host_answers(Bench& bench, const std::vector<int>& scans, const std::vector<bool>& stream,
                   std::vector<uint32_t>* values) {
@@ -1643,16 +1662,7 @@ bool hold_break_new_request() {
         // Every check runs and every failed one is printed; the first fails the variant, after the
         // read-backs (the bench runs no cycle once failed).
         std::vector<std::string> failed_checks;
-        auto check = [&](bool met, const std::string& what) {
-            if (met) return;
-            std::printf("  check failed (%s): %s\n", variant.name, what.c_str());
-            failed_checks.push_back(what);
-        };
-        auto hex = [](uint32_t value) {
-            char text[16];
-            std::snprintf(text, sizeof text, "0x%08x", value);
-            return std::string(text);
-        };
+        const CheckList check{variant.name, failed_checks};
         check(grants.size() == 2 && rdata.size() == 2,
               "core grants " + std::to_string(grants.size()) + ", expected 2 (the moved read, the next request)");
         check(!grants.empty() && grants[0] == 1, "the moved request's grant not in cycle 1 of the access");
@@ -1660,8 +1670,8 @@ bool hold_break_new_request() {
         check(presented, "the next request was not presented in cycle 2");
         if (!variant.write) {
             check(rdata.size() >= 2 && rdata[1] == kIdValue,
-                  "the next read's data " + (rdata.size() >= 2 ? hex(rdata[1]) : std::string("none")) +
-                      ", expected the ID " + hex(kIdValue));
+                  "the next read's data " + (rdata.size() >= 2 ? hex32(rdata[1]) : std::string("none")) +
+                      ", expected the ID " + hex32(kIdValue));
         }
         check(grants.size() >= 2 && grants[1] == kNewGrant,
               "the next request granted in cycle " + (grants.size() >= 2 ? std::to_string(grants[1]) : std::string("none")) +
@@ -1672,12 +1682,12 @@ bool hold_break_new_request() {
         if (variant.write) {
             if (!read_reg(bench, mask_byte, &value)) return false;
             check(value == (kMaskValue & mask_bits),
-                  "IRQ_MASK read back " + hex(value) + ", expected " + hex(kMaskValue & mask_bits) + " (the write lost)");
+                  "IRQ_MASK read back " + hex32(value) + ", expected " + hex32(kMaskValue & mask_bits) + " (the write lost)");
         }
         if (!read_reg(bench, slot_byte(kSlotRegs, kRegBuserrStatus), &value)) return false;
-        check(value == 0, "BUSERR_STATUS " + hex(value) + " after the hold break, expected 0");
+        check(value == 0, "BUSERR_STATUS " + hex32(value) + " after the hold break, expected 0");
         if (!read_reg(bench, slot_byte(kSlotScrub, ks::kRegCeThreshold), &value)) return false;
-        check(value == 0, "kite_scrub CE_THRESHOLD " + hex(value) + " after the hold break, expected 0");
+        check(value == 0, "kite_scrub CE_THRESHOLD " + hex32(value) + " after the hold break, expected 0");
         check(bench.seen.fault_code == tb::kFaultProtocol, "the first fault is not PROTOCOL");
         if (failed_checks.empty()) {
             ++ok_variants;
@@ -1985,22 +1995,13 @@ bool init_write_run(const std::string& name, uint64_t seed, int64_t offset, int 
         return expect_cycle(bench, ("the loader's request (aligned to cycle " + std::to_string(k) + ")").c_str(), dbg_rise,
                             start + k);
     }
-    auto check = [&](bool met, const std::string& what) {
-        if (met) return;
-        std::printf("  check failed (%s): %s\n", name.c_str(), what.c_str());
-        failed->push_back(what);
-    };
+    const CheckList check{name, *failed};
     auto at = [&](int64_t cycle) { return cycle < 0 ? std::string("none") : "cycle " + std::to_string(cycle - start); };
-    auto hex = [](uint32_t value) {
-        char text[16];
-        std::snprintf(text, sizeof text, "0x%08x", value);
-        return std::string(text);
-    };
     const int64_t done = init_rise;   // D
     if (moved) {
         check(core_grant == start + 1, "the moved read granted in " + at(core_grant) + ", expected cycle 1");
-        check(moved_rdata == kInitMovedData, "the moved read's data " + hex(moved_rdata) + ", expected RAM word 0x40's " +
-                                                 hex(kInitMovedData));
+        check(moved_rdata == kInitMovedData, "the moved read's data " + hex32(moved_rdata) + ", expected RAM word 0x40's " +
+                                                 hex32(kInitMovedData));
     } else {
         check(core_grant == start + 2, "the CTRL.INIT write granted in " + at(core_grant) + ", expected cycle 2");
     }
@@ -2024,18 +2025,18 @@ bool init_write_run(const std::string& name, uint64_t seed, int64_t offset, int 
     const jtag::Captured aborts = jtag::decode_access(bench.host.result(aborts_scan));
     check(answer.state == jtag::kAccDone && answer.resp == jtag::kRespOkay && answer.addr == word && answer.data == 0,
           "the loader's write answered state " + std::to_string(answer.state) + " resp " + std::to_string(answer.resp) +
-              " addr " + std::to_string(answer.addr) + " data " + hex(answer.data) + ", expected DONE OKAY word " +
+              " addr " + std::to_string(answer.addr) + " data " + hex32(answer.data) + ", expected DONE OKAY word " +
               std::to_string(word) + " data 0");
     check(bench.ram_data(word << 2) == kInitLoaderData, "RAM word " + std::to_string(word) + " after the init " +
-                                                            hex(bench.ram_data(word << 2)) + ", expected " +
-                                                            hex(kInitLoaderData));
+                                                            hex32(bench.ram_data(word << 2)) + ", expected " +
+                                                            hex32(kInitLoaderData));
     check(back.state == jtag::kAccDone && back.resp == jtag::kRespOkay && back.data == kInitLoaderData,
-          "read-back through the loader: resp " + std::to_string(back.resp) + " data " + hex(back.data) + ", expected OKAY " +
-              hex(kInitLoaderData));
+          "read-back through the loader: resp " + std::to_string(back.resp) + " data " + hex32(back.data) + ", expected OKAY " +
+              hex32(kInitLoaderData));
     check(status.state == jtag::kAccDone && status.resp == jtag::kRespOkay && aborts.state == jtag::kAccDone &&
               aborts.resp == jtag::kRespOkay,
           "guard register reads through the loader not answered OKAY");
-    check((status.data & kFaultStatusTimeout) == 0, "guard FAULT_STATUS " + hex(status.data) + ": TIMEOUT recorded");
+    check((status.data & kFaultStatusTimeout) == 0, "guard FAULT_STATUS " + hex32(status.data) + ": TIMEOUT recorded");
     check(aborts.data == 0, "guard CNT_ABORT " + std::to_string(aborts.data) + ", expected 0");
     // The core, released after the init, reads IRQ_STATUS.
     uint32_t irq = 0;
@@ -2047,13 +2048,13 @@ bool init_write_run(const std::string& name, uint64_t seed, int64_t offset, int 
               "guard fault " + std::to_string(bench.seen.fault) + " code " + std::to_string(bench.seen.fault_code) +
                   ", trace frozen " + std::to_string(bench.seen.trace_frozen) + ", expected PROTOCOL from the hold break");
         check(status.data == (1u | kFaultStatusProtocol),
-              "guard FAULT_STATUS " + hex(status.data) + ", expected " + hex(1u | kFaultStatusProtocol) + " (PROTOCOL only)");
+              "guard FAULT_STATUS " + hex32(status.data) + ", expected " + hex32(1u | kFaultStatusProtocol) + " (PROTOCOL only)");
         check(((irq >> kIrqFault) & 1u) == 1, "IRQ_STATUS bit 0 low with the guard's fault set");
     } else {
         check(!bench.seen.fault && !bench.seen.trace_frozen,
               "guard fault " + std::to_string(bench.seen.fault) + " code " + std::to_string(bench.seen.fault_code) +
                   ", trace frozen " + std::to_string(bench.seen.trace_frozen) + ", expected no fault");
-        check(status.data == 0, "guard FAULT_STATUS " + hex(status.data) + ", expected 0");
+        check(status.data == 0, "guard FAULT_STATUS " + hex32(status.data) + ", expected 0");
         check(((irq >> kIrqFault) & 1u) == 0, "IRQ_STATUS bit 0 (guard fault) high");
     }
     std::printf("  %s: word %u; host launch in cycle %lld, cycle 0 is bench cycle %lld; loader request high from "
